@@ -1,0 +1,16 @@
+rtl/cml_pkg.sv
+rtl/cml_sram_1p.sv
+rtl/cml_secded_enc.sv
+rtl/cml_secded_dec.sv
+rtl/cml_fifo.sv
+rtl/cml_skid.sv
+rtl/cml_bank_hash.sv
+rtl/cml_repl.sv
+rtl/cml_blp.sv
+rtl/cml_req_in.sv
+rtl/cml_tag_pipe.sv
+rtl/cml_mshr.sv
+rtl/cml_data.sv
+rtl/cml_wbq.sv
+rtl/cml_csr.sv
+rtl/cml_llc.sv
