@@ -1,15 +1,15 @@
 // Two-entry register slice that cuts the ready path.
 module cml_skid #(
-  parameter int unsigned WIDTH = 8
+    parameter int unsigned WIDTH = 8
 ) (
-  input  logic             i_clk,
-  input  logic             i_rst_n,
-  input  logic             i_valid,
-  output logic             o_ready,
-  input  logic [WIDTH-1:0] i_data,
-  output logic             o_valid,
-  input  logic             i_ready,
-  output logic [WIDTH-1:0] o_data
+    input  logic             i_clk,
+    input  logic             i_rst_n,
+    input  logic             i_valid,
+    output logic             o_ready,
+    input  logic [WIDTH-1:0] i_data,
+    output logic             o_valid,
+    input  logic             i_ready,
+    output logic [WIDTH-1:0] o_data
 );
 
   logic             main_valid_r;

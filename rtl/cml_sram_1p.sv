@@ -1,25 +1,230 @@
 // Single-port RAM wrapper with one read or one write per cycle.
 module cml_sram_1p #(
-  parameter  int unsigned DEPTH  = 256,
-  parameter  int unsigned WIDTH  = 64,
-  localparam int unsigned ADDR_W = $clog2(DEPTH)
+    parameter  int unsigned DEPTH  = 256,
+    parameter  int unsigned WIDTH  = 64,
+    localparam int unsigned ADDR_W = $clog2(DEPTH)
 ) (
-  input  logic              i_clk,
-  input  logic              i_en,
-  input  logic              i_we,
-  input  logic [ADDR_W-1:0] i_addr,
-  input  logic [WIDTH-1:0]  i_wdata,
-  output logic [WIDTH-1:0]  o_rdata  // valid the cycle after a read, held until the next read
+    input  logic              i_clk,
+    input  logic              i_en,
+    input  logic              i_we,
+    input  logic [ADDR_W-1:0] i_addr,
+    input  logic [ WIDTH-1:0] i_wdata,
+    output logic [ WIDTH-1:0] o_rdata   // valid the cycle after a read, held until the next read
 );
 
-  // BEHAVIOURAL MODEL
-  logic [WIDTH-1:0] memory[DEPTH];
+`ifdef SYNTHESIS
+  // TILE CATALOGUE
+  // ASAP7 fakeram macros with their footprint in square microns, halo
+  // included. The wrapper tiles the one kind that gives the smallest total.
+  localparam int unsigned FLOP_MAX_BITS = 4096;
+  localparam int unsigned KINDS = 9;
 
-  always_ff @(posedge i_clk) begin
-    if (i_en) begin
-      if (i_we) memory[i_addr] <= i_wdata;
-      else o_rdata <= memory[i_addr];
+  typedef enum int unsigned {
+    RAM_2048X39 = 0,
+    RAM_256X256 = 1,
+    RAM_256X128 = 2,
+    RAM_256X64  = 3,
+    RAM_256X34  = 4,
+    RAM_256X32  = 5,
+    RAM_128X64  = 6,
+    RAM_64X256  = 7,
+    RAM_32X46   = 8
+  } tile_kind_e;
+
+  typedef struct packed {
+    int unsigned depth;
+    int unsigned width;
+    int unsigned footprint;
+  } tile_t;
+
+  function automatic tile_t tile_info(input int unsigned kind);
+    case (kind)
+      RAM_2048X39: return '{depth: 2048, width: 39, footprint: 4151};
+      RAM_256X256: return '{depth: 256, width: 256, footprint: 3278};
+      RAM_256X128: return '{depth: 256, width: 128, footprint: 1823};
+      RAM_256X64:  return '{depth: 256, width: 64, footprint: 953};
+      RAM_256X34:  return '{depth: 256, width: 34, footprint: 595};
+      RAM_256X32:  return '{depth: 256, width: 32, footprint: 569};
+      RAM_128X64:  return '{depth: 128, width: 64, footprint: 530};
+      RAM_64X256:  return '{depth: 64, width: 256, footprint: 1892};
+      default:     return '{depth: 32, width: 46, footprint: 153};
+    endcase
+  endfunction
+
+  function automatic int unsigned tiling_cost(input int unsigned kind);
+    tile_t tile;
+    tile = tile_info(kind);
+    return ((DEPTH + tile.depth - 1) / tile.depth) * ((WIDTH + tile.width - 1) / tile.width) *
+        tile.footprint;
+  endfunction
+
+  function automatic int unsigned best_kind();
+    int unsigned best;
+    best = 0;
+    for (int unsigned kind = 1; kind < KINDS; kind++) begin
+      if (tiling_cost(kind) < tiling_cost(best)) best = kind;
     end
+    return best;
+  endfunction
+
+  localparam bit USE_MACROS = DEPTH * WIDTH > FLOP_MAX_BITS;
+`else
+  localparam bit USE_MACROS = 1'b0;
+`endif
+
+  if (!USE_MACROS) begin : g_flops
+
+    // BEHAVIOURAL MODEL
+    logic [WIDTH-1:0] memory[DEPTH];
+
+    always_ff @(posedge i_clk) begin
+      if (i_en) begin
+        if (i_we) memory[i_addr] <= i_wdata;
+        else o_rdata <= memory[i_addr];
+      end
+    end
+
+  end else begin : g_macros
+`ifdef SYNTHESIS
+
+    localparam int unsigned KIND = best_kind();
+    localparam tile_t TILE = tile_info(KIND);
+    localparam int unsigned TILE_DEPTH = TILE.depth;
+    localparam int unsigned TILE_WIDTH = TILE.width;
+    localparam int unsigned TILE_ADDR_W = $clog2(TILE_DEPTH);
+    localparam int unsigned ROWS = (DEPTH + TILE_DEPTH - 1) / TILE_DEPTH;
+    localparam int unsigned COLS = (WIDTH + TILE_WIDTH - 1) / TILE_WIDTH;
+    localparam int unsigned ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
+    localparam int unsigned PADDED_W = COLS * TILE_WIDTH;
+
+    logic [TILE_ADDR_W-1:0] tile_addr;
+    logic [      ROW_W-1:0] row;
+    logic [      ROW_W-1:0] read_row_r;
+    logic [   PADDED_W-1:0] tile_wdata;
+    logic [   PADDED_W-1:0] tile_rdata [ROWS];
+
+    assign tile_addr  = TILE_ADDR_W'(i_addr);
+    assign tile_wdata = PADDED_W'(i_wdata);
+
+    if (ROWS > 1) begin : g_rows
+      assign row = i_addr[ADDR_W-1:TILE_ADDR_W];
+    end else begin : g_one_row
+      assign row = '0;
+    end
+
+    // Tiles hold rd_out between reads, so the row select only moves on a read
+    // and the output stays valid through writes and idle cycles.
+    always_ff @(posedge i_clk) begin
+      if (i_en && !i_we) read_row_r <= row;
+    end
+
+    assign o_rdata = tile_rdata[read_row_r][WIDTH-1:0];
+
+    // TILE ARRAY
+    for (genvar r = 0; r < ROWS; r++) begin : g_row
+      logic row_en;
+      assign row_en = i_en && (row == ROW_W'(r));
+
+      for (genvar c = 0; c < COLS; c++) begin : g_col
+        logic [TILE_WIDTH-1:0] wd;
+        logic [TILE_WIDTH-1:0] rd;
+        assign wd = tile_wdata[c*TILE_WIDTH+:TILE_WIDTH];
+        assign tile_rdata[r][c*TILE_WIDTH+:TILE_WIDTH] = rd;
+
+        if (KIND == RAM_2048X39) begin : g_2048x39
+          fakeram7_2048x39 u_tile (
+              .clk    (i_clk),
+              .ce_in  (row_en),
+              .we_in  (i_we),
+              .addr_in(tile_addr),
+              .wd_in  (wd),
+              .rd_out (rd)
+          );
+        end else if (KIND == RAM_256X256) begin : g_256x256
+          fakeram7_256x256 u_tile (
+              .clk    (i_clk),
+              .ce_in  (row_en),
+              .we_in  (i_we),
+              .addr_in(tile_addr),
+              .wd_in  (wd),
+              .rd_out (rd)
+          );
+        end else if (KIND == RAM_256X128) begin : g_256x128
+          fakeram_256x128 u_tile (
+              .clk    (i_clk),
+              .ce_in  (row_en),
+              .we_in  (i_we),
+              .addr_in(tile_addr),
+              .wd_in  (wd),
+              .rd_out (rd)
+          );
+        end else if (KIND == RAM_256X64) begin : g_256x64
+          fakeram_256x64 u_tile (
+              .clk    (i_clk),
+              .ce_in  (row_en),
+              .we_in  (i_we),
+              .addr_in(tile_addr),
+              .wd_in  (wd),
+              .rd_out (rd)
+          );
+        end else if (KIND == RAM_256X34) begin : g_256x34
+          fakeram7_256x34 u_tile (
+              .clk    (i_clk),
+              .ce_in  (row_en),
+              .we_in  (i_we),
+              .addr_in(tile_addr),
+              .wd_in  (wd),
+              .rd_out (rd)
+          );
+        end else if (KIND == RAM_256X32) begin : g_256x32
+          fakeram7_256x32 u_tile (
+              .clk    (i_clk),
+              .ce_in  (row_en),
+              .we_in  (i_we),
+              .addr_in(tile_addr),
+              .wd_in  (wd),
+              .rd_out (rd)
+          );
+        end else if (KIND == RAM_128X64) begin : g_128x64
+          fakeram7_128x64 u_tile (
+              .clk    (i_clk),
+              .ce_in  (row_en),
+              .we_in  (i_we),
+              .addr_in(tile_addr),
+              .wd_in  (wd),
+              .rd_out (rd)
+          );
+        end else if (KIND == RAM_64X256) begin : g_64x256
+          fakeram7_64x256 u_tile (
+              .clk    (i_clk),
+              .ce_in  (row_en),
+              .we_in  (i_we),
+              .addr_in(tile_addr),
+              .wd_in  (wd),
+              .rd_out (rd)
+          );
+        end else begin : g_32x46
+          fakeram_32x46 u_tile (
+              .clk    (i_clk),
+              .ce_in  (row_en),
+              .we_in  (i_we),
+              .addr_in(tile_addr),
+              .wd_in  (wd),
+              .rd_out (rd)
+          );
+        end
+      end
+    end
+
+`endif
   end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  if (DEPTH != 2 ** ADDR_W) begin : g_range_check
+    a_addr_in_range :
+    assert property (@(posedge i_clk) i_en |-> i_addr < ADDR_W'(DEPTH));
+  end
+`endif
 
 endmodule

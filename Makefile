@@ -1,0 +1,48 @@
+SHELL := bash
+.SHELLFLAGS := -eu -o pipefail -c
+
+BUILD ?= build
+JOBS ?= $(shell nproc)
+BUILDS := rtl/cml_llc.f rtl/cml_llc_layout.f
+
+.PHONY: all lint test elab model synth clean
+
+all: lint test elab
+
+# LINT
+# Every build is linted even when an earlier one fails, and any warning fails.
+lint:
+	@failed=0; \
+	for list in $(BUILDS); do \
+	  echo "lint: verilator -Wall $$list"; \
+	  verilator --lint-only -Wall --top-module cml_llc rtl/lint.vlt -f $$list || failed=1; \
+	  echo "lint: slang $$list"; \
+	  slang -Werror -q --top cml_llc -f $$list || failed=1; \
+	done; \
+	if [ $$failed -ne 0 ]; then echo "lint FAIL"; exit 1; fi; \
+	echo "lint PASS"
+
+# TESTS
+test:
+	python3 scripts/run_tests.py --jobs $(JOBS) --build $(BUILD)/test
+
+# ELABORATION CHECKS
+elab:
+	@failed=0; \
+	for list in $(BUILDS); do \
+	  out=$(BUILD)/elab/$$(basename $$list .f); \
+	  mkdir -p $$out; \
+	  ELAB_LIST=$$list ELAB_OUT=$$out yosys -q -l $$out/yosys.log -c scripts/elab.tcl || failed=1; \
+	done; \
+	exit $$failed
+
+# PROTOCOL MODELS
+model:
+	bash dv/model/run.sh
+
+# SYNTHESIS OF THE FULL BUILD
+synth:
+	bash scripts/synth.sh $(BUILD)/synth
+
+clean:
+	rm -rf $(BUILD)

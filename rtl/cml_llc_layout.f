@@ -1,0 +1,2 @@
++define+CML_LAYOUT_BUILD
+-f rtl/cml_llc.f

@@ -1,0 +1,13 @@
+`verilator_config
+
+// The AXI encodings are kept complete although the slice never issues these.
+lint_off -rule UNUSEDPARAM -file "*cml_pkg.sv" -match "*'BURST_FIXED'*"
+lint_off -rule UNUSEDPARAM -file "*cml_pkg.sv" -match "*'RESP_EXOKAY'*"
+lint_off -rule UNUSEDPARAM -file "*cml_pkg.sv" -match "*'RESP_DECERR'*"
+
+// line_set reads only the set field of its line address argument.
+lint_off -rule UNUSEDSIGNAL -file "*cml_pkg.sv" -match "*'line'*"
+
+// The tag field loops compare against INDEX_POS, which is 0 for the default
+// index position and nonzero when the home nodes move the index up.
+lint_off -rule UNSIGNED -file "*cml_pkg.sv" -match "Comparison is constant due to unsigned*"

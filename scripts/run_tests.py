@@ -1,0 +1,210 @@
+#!/usr/bin/env python3
+import argparse
+import concurrent.futures
+import os
+import re
+import shutil
+import subprocess
+import sys
+import time
+
+VERILATOR_FLAGS = [
+    "--binary", "--timing", "--assert", "--x-initial", "unique", "--x-assign", "unique",
+    "-Wno-fatal", "-j", "2",
+]
+RUN_FLAGS = ["+verilator+rand+reset+2"]
+
+# Lines that Verilator itself prints when a simulation ends
+TRAILER = re.compile(r"^- (\S+:\d+: Verilog \$finish|S i m u l a t i o n|Verilator: )")
+
+
+class Test:
+    def __init__(self, line_no, kind, build, name, seed, extra):
+        self.line_no = line_no
+        self.kind = kind
+        self.build = build
+        self.name = name
+        self.seed = seed
+        self.extra = extra
+        self.passed = False
+        self.reason = ""
+        self.seconds = 0.0
+
+    @property
+    def key(self):
+        return (self.kind, self.build if self.kind == "top" else self.name)
+
+    @property
+    def label(self):
+        if self.kind == "top":
+            return f"top {self.build} {self.name} seed={self.seed}"
+        return f"unit {self.name} seed={self.seed}"
+
+
+def known_issues(readme):
+    """Test names in backticks in the first column of the known-issues table."""
+    names = set()
+    if not os.path.isfile(readme):
+        print(f"note: {readme} not found, so no test is treated as a known issue")
+        return names
+    in_section = False
+    with open(readme, encoding="utf-8") as handle:
+        for line in handle:
+            if line.startswith("## "):
+                in_section = line.strip().lower() == "## known issues"
+                continue
+            if in_section and line.lstrip().startswith("|"):
+                first = line.strip().strip("|").split("|")[0]
+                names.update(re.findall(r"`([^`]+)`", first))
+    return names
+
+
+def parse_list(path):
+    tests, errors = [], []
+    with open(path, encoding="utf-8") as handle:
+        for line_no, raw in enumerate(handle, 1):
+            fields = raw.split("#", 1)[0].split()
+            if not fields:
+                continue
+            if fields[0] == "unit" and len(fields) >= 3 and fields[2].isdigit():
+                tests.append(Test(line_no, "unit", "", fields[1], fields[2], fields[3:]))
+            elif (fields[0] == "top" and len(fields) >= 4 and fields[1] in ("layout", "full")
+                  and fields[3].isdigit()):
+                tests.append(Test(line_no, "top", fields[1], fields[2], fields[3], fields[4:]))
+            else:
+                errors.append(f"{path}:{line_no}: cannot parse '{raw.strip()}'")
+    return tests, errors
+
+
+def build_command(key, build_dir):
+    kind, what = key
+    if kind == "top":
+        rtl = "rtl/cml_llc_layout.f" if what == "layout" else "rtl/cml_llc.f"
+        sources, top = ["-f", rtl, "-f", "dv/tb/tb.f"], "cml_tb"
+        needed = [rtl, "dv/tb/tb.f"]
+    elif os.path.isfile(f"dv/unit/{what}.f"):
+        sources, top = ["-f", f"dv/unit/{what}.f"], what
+        needed = [f"dv/unit/{what}.f"]
+    else:
+        # Modules come from rtl/ by name, so a unit test parses only what it uses
+        sources = ["+define+CML_LAYOUT_BUILD", "-y", "rtl", "rtl/cml_pkg.sv", f"dv/unit/{what}.sv"]
+        top, needed = what, [f"dv/unit/{what}.sv"]
+    command = (["verilator"] + VERILATOR_FLAGS + ["--Mdir", build_dir, "-o", "sim",
+                                                   "--top-module", top] + sources)
+    return command, needed
+
+
+def build(key, root):
+    build_dir = os.path.join(root, "_".join(key))
+    shutil.rmtree(build_dir, ignore_errors=True)
+    os.makedirs(build_dir)
+    command, needed = build_command(key, build_dir)
+    missing = [path for path in needed if not os.path.isfile(path)]
+    if missing:
+        return None, f"missing {', '.join(missing)}"
+    log = os.path.join(build_dir, "build.log")
+    with open(log, "w", encoding="utf-8") as handle:
+        result = subprocess.run(command, stdout=handle, stderr=subprocess.STDOUT, check=False)
+    binary = os.path.join(build_dir, "sim")
+    if result.returncode != 0 or not os.path.isfile(binary):
+        return None, f"build failed, see {log}"
+    return binary, ""
+
+
+def run(test, binary, root, timeout):
+    args = [binary] + RUN_FLAGS + [f"+verilator+seed+{test.seed}", f"+seed={test.seed}"]
+    if test.kind == "top":
+        args.append(f"+test={test.name}")
+    args += test.extra
+    log = os.path.join(root, "logs", f"{test.label.replace(' ', '_')}.log")
+    start = time.monotonic()
+    try:
+        result = subprocess.run(args, capture_output=True, text=True, timeout=timeout,
+                                check=False, errors="replace")
+        output, code = result.stdout + result.stderr, result.returncode
+    except subprocess.TimeoutExpired as expired:
+        output = (expired.stdout or b"").decode(errors="replace") if isinstance(
+            expired.stdout, bytes) else (expired.stdout or "")
+        code = None
+    test.seconds = time.monotonic() - start
+    with open(log, "w", encoding="utf-8") as handle:
+        handle.write(output)
+    lines = [line for line in output.splitlines() if line.strip() and not TRAILER.match(line)]
+    last = lines[-1] if lines else ""
+    verdicts = [line for line in lines if line.startswith("FAIL ")]
+    detail = verdicts[-1] if verdicts else last
+    if code is None:
+        test.reason = f"timed out after {timeout} s"
+    elif code != 0:
+        test.reason = f"exit code {code}: {detail}"
+    elif not last.startswith("PASS "):
+        test.reason = f"last line is '{last}'"
+    else:
+        test.passed = True
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Build and run the tests of dv/tests.list.")
+    parser.add_argument("--list", default="dv/tests.list")
+    parser.add_argument("--readme", default="README.md")
+    parser.add_argument("--build", default="build/test")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
+    parser.add_argument("--timeout", type=int, default=900, help="seconds per test")
+    parser.add_argument("--only", default="", help="run tests whose label contains this")
+    options = parser.parse_args()
+
+    if not os.path.isfile(options.list):
+        print(f"FAIL {options.list} not found")
+        print("0 passed, 1 failed")
+        return 1
+    tests, parse_errors = parse_list(options.list)
+    tests = [test for test in tests if options.only in test.label]
+    if not tests and not parse_errors:
+        print(f"FAIL no tests selected from {options.list}")
+        print("0 passed, 1 failed")
+        return 1
+    known = known_issues(options.readme)
+    os.makedirs(os.path.join(options.build, "logs"), exist_ok=True)
+
+    # Each testbench is built once, two compile jobs per build
+    keys = sorted({test.key for test in tests})
+    binaries = {}
+    build_workers = max(1, options.jobs // 2)
+    with concurrent.futures.ThreadPoolExecutor(build_workers) as pool:
+        futures = {key: pool.submit(build, key, options.build) for key in keys}
+        for key, future in futures.items():
+            binaries[key] = future.result()
+            print(f"build {' '.join(key)}: {'ok' if binaries[key][0] else binaries[key][1]}")
+
+    runnable = []
+    for test in tests:
+        binary, reason = binaries[test.key]
+        if binary is None:
+            test.reason = reason
+        else:
+            runnable.append((test, binary))
+    with concurrent.futures.ThreadPoolExecutor(max(1, options.jobs)) as pool:
+        for future in [pool.submit(run, test, binary, options.build, options.timeout)
+                       for test, binary in runnable]:
+            future.result()
+
+    # REPORT
+    counted = {"pass": 0, "fail": len(parse_errors)}
+    issue = {"pass": 0, "fail": 0}
+    for error in parse_errors:
+        print(f"FAIL {error}")
+    for test in tests:
+        is_known = test.name in known or f"{test.build}/{test.name}" in known
+        verdict = "PASS" if test.passed else "FAIL"
+        note = " (known issue)" if is_known else ""
+        detail = "" if test.passed else f": {test.reason}"
+        print(f"{verdict} {test.label}{note} [{test.seconds:.1f} s]{detail}")
+        tally = issue if is_known else counted
+        tally["pass" if test.passed else "fail"] += 1
+    print(f"known issues: {issue['pass']} passed, {issue['fail']} failed")
+    print(f"{counted['pass']} passed, {counted['fail']} failed")
+    return 0 if counted["fail"] == 0 else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
