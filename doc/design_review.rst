@@ -1,0 +1,147 @@
+Canmore-LLC design review
+=========================
+
+Before design work started, the slice plan was given, with the requirements, to reviewers who
+had no part in it. They worked concrete cases through the plan, recomputed its budgets and
+reported only faults they could show with a failing case. Rows DR1 to DR14 are their findings,
+each with the fix now in the design.
+
+Rows DR15 to DR17 came later, from working further cases through the refined plan on paper.
+No simulation was run for them.
+
+The last column names the test or run from the test plan that exercises the row. A row is
+closed only when that test passes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 36 7 31 20
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - DR1
+     - A clean victim way still has a read queued on it (a hit or MSHR replay behind a stalled
+       R channel, or a clean-and-invalidate victim read). A miss takes the way, and its fill,
+       which bypasses the data-op queue, lands first. The old read returns the new line, or
+       the new data is written back to the old address.
+     - high
+     - Every allocation queues a victim op (victim read or fence) and the fill beats of the
+       reserved way wait until it retires.
+     - ``victim_fence_r_stall``, ``random_backpressure``, ``mshr_fill_order``
+   * - DR2
+     - An MSHR chooses WBQ entry E as its fill source while E waits for B. The B comes before
+       the MSHR reads E, E is freed and reused, and the line is filled with another line's
+       data.
+     - high
+     - The filling MSHR pins E, and E is freed only when its B has returned and the pin is
+       clear.
+     - ``wbq_pin_b_race``, ``wbq_same_line_order``
+   * - DR3
+     - Line X sits in entry E, unsent. It is refilled from E, written and evicted again, and
+       E's data is replaced in place. That races with E's AW and W and with forwards, so
+       memory or a reader gets older data, or a write-back is lost.
+     - high
+     - No replacement in place. The second eviction takes a new entry, the older entry stops
+       forwarding at once, and the new AW waits for the older B.
+     - ``evict_refill_reevict``, ``wbq_same_line_order``
+   * - DR4
+     - Same-ID reads are held until the older read's decision, so an all-hit stream of one ID
+       runs at one read per four cycles.
+     - medium
+     - For a hit the hold ends at T1, because its data op is in pass order from then on.
+     - ``same_id_hit_stream``
+   * - DR5
+     - A WRAP read from beat 1 followed by an INCR read wants bank 0 twice in one cycle.
+     - low
+     - An op starts only when its first bank is free.
+     - ``wrap_incr_alternate``, ``data_bank_ports``
+   * - DR6
+     - Clean-all reports done while a line that was DIRTY at its start sits in a WBQ entry,
+       evicted by traffic during the walk, with its AW stalled.
+     - high
+     - At the end of the walk the occupied WBQ entries are recorded, and done waits for all
+       of their B responses.
+     - ``clean_all_aw_stall``, ``random_maintenance``
+   * - DR7
+     - An uncorrectable word is written back with its strobe low, memory keeps stale data,
+       and a later miss returns it with OKAY.
+     - high
+     - Poison travels on WUSER and RUSER, one bit per 64-bit word. Poisoned words read back
+       as SLVERR.
+     - ``poison_roundtrip``
+   * - DR8
+     - The slice is reset with W beats, R data or B responses outstanding on the master port,
+       and stale beats and responses land in new transactions.
+     - high
+     - The AXI and APB peers reset with the slice, as AMBA requires for both ends of an
+       interface, the specification says so, and the master port issues nothing until the
+       initialization is done.
+     - ``reset_mid_traffic``, ``reset_during_init``, ``reset_first_access``
+   * - DR9
+     - A timeout below 256 cycles gave a sweep interval of zero.
+     - low
+     - The register holds the interval per tracker bit, and 0 disables the sweep.
+     - ``blp_sweep``, ``apb_registers``
+   * - DR10
+     - A read held for its ID blocks the AR queue head, so a read of another ID that would
+       hit waits out a miss. With random IDs and about 17 misses pending, reads issue at about
+       0.23 per cycle.
+     - high
+     - A four-entry ID wait buffer takes ID-held reads off the queue head and keeps per-ID
+       order.
+     - ``random_id_miss_mix``, ``id_wait_buffer_full``, ``req_in_holds``
+   * - DR11
+     - Tracker, hash and eight search lanes were estimated at 9 to 10% of standard-cell area,
+       against the 4% target.
+     - high
+     - Four lanes with a four-cycle beat for passes that need bank IDs, and the mask
+       registers in ``cml_csr``. The estimate is still near 5%, so area is measured per
+       hierarchy at the first synthesis.
+     - ``make synth`` area report, ``search_bank_spread``
+   * - DR12
+     - WBQ data in one single-port macro needs four accesses per eviction (two beat writes,
+       two W reads) in a two-cycle pass.
+     - high
+     - WBQ data split into two beat banks. The data array banks were rechecked: misses at the
+       12.8 GB/s share fill them exactly, and a DIRTY miss comes at most once per four-cycle
+       beat.
+     - ``eviction_heavy``
+   * - DR13
+     - An MSHR lives about 73 cycles, so 32 trackers carry only 11.2 GB/s at 150 ns of memory
+       latency.
+     - medium
+     - The AR leaves at W, and only the fill beat write waits for the victim op. The figure is
+       stated against the 150 ns total miss latency.
+     - ``miss_stream_bandwidth``
+   * - DR14
+     - T1 ran SECDED, then the lane hash, the 256:1 select and the key compare after the
+       macro read, about 2.3 to 2.7 ns.
+     - medium
+     - Lanes use raw tag bits in parallel with SECDED and skip ways with a nonzero syndrome.
+       The long beat spreads the lanes over four cycles.
+     - ``make synth`` timing at 400 MHz, slow corner
+   * - DR15
+     - A miss hits WBQ entry E in its lookup, and E's B arrives in that same cycle. E is freed
+       and reused before the MSHR pins it at W, so the fill reads another line's data.
+     - high
+     - The lookup pins E in its own cycle, with priority over a B in that cycle, and hands
+       the pin to the MSHR at W.
+     - ``wbq_pin_b_race``, ``wbq_same_line_order``
+   * - DR16
+     - The end of a set/way clean was not defined, so software could reset the slice while the
+       cleaned line was still on its way to memory.
+     - medium
+     - ``BUSY`` stays set until every WBQ entry occupied when the step completed has had its
+       B.
+     - ``setway_busy_until_b``
+   * - DR17
+     - An error response to a write-back drops the line with no trace.
+     - medium
+     - The B error is logged as uncorrectable with the line address and raises the interrupt
+       if enabled. Clean-all and set/way operations waiting on that entry report failure.
+     - ``wb_bresp_error``
+
+DR11 and DR14 depend on the bank-aware search, which is not built yet. Until it is, a
+synthesis run measures the design without the lanes.

@@ -1,0 +1,524 @@
+Canmore-LLC slice microarchitecture
+===================================
+
+The slice is built around single-port SRAM macros. Tags, replacement state and data each get
+one read or one write per macro per cycle, and every structure below is arranged so that a
+request needs exactly that. Requests and maintenance steps travel through one tag pipeline as
+passes. A pass reads the tag and replacement rows of its set, decides, and writes the rows back
+two or four cycles later. Data moves separately through an in-order data-op queue in front of
+two beat banks. Misses are tracked by 32 MSHRs, and DIRTY victims wait in a 16-entry
+write-back buffer (WBQ) until memory has accepted them.
+
+What the ports do is specified in the slice interface specification. This note covers how the
+RTL does it and why.
+
+Block diagram
+-------------
+
+::
+
+          AXI4 slave                 APB                peer sets, clears
+       AR   AW   W    B               |                        |
+        |    |   |    ^               |                        |
+     +--v----v---v----+--+     +------v------+   masks   +-----v------+
+     |    cml_req_in     |<----+   cml_csr   +---------->|  cml_blp   +--> hint out
+     |                   |steps|             |   sweep   |            |
+     +-------+------^----+     +--^-------^--+           +--^------+--+
+      passes |      | B     errors|       | results  own set|      | tracker
+     +-------v------+-------------+-------+-----------------+------v--+
+     |               cml_tag_pipe (with cml_repl)                     |
+     +-------+--------------------+----------------------+------------+
+         ops |      alloc, attach |           alloc, pin |
+     +-------v------+  fill  +----v--------+  forward  +-v-----------+
+     |   cml_data   |<-------+  cml_mshr   |<----------+   cml_wbq   |
+     |              +------->|             |           |             |
+     +---+------+---+ retire +------+------+           +--^-------+--+
+         |      |                   |                     |       |
+         |      +---------- victim data ------------------+       |
+         v                          v                             v
+     slave R                   master AR, R              master AW, W, B
+
+``cml_pkg`` holds the parameters, field widths and types. ``cml_sram_1p`` wraps every RAM,
+``cml_secded_enc`` and ``cml_secded_dec`` implement the codes, and ``cml_fifo`` and
+``cml_skid`` are the queue and register-slice primitives. The top level is ``cml_llc``.
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Unit
+     - Job
+   * - ``cml_req_in``
+     - AXI4 slave. AR and AW queues (4 each), the write data buffer (WDB, 8 line images with
+       byte masks), request checks, the ID wait buffer, holds and credits, round-robin issue
+       into the tag pipeline, and the 4-entry B queue.
+   * - ``cml_tag_pipe``
+     - Pass pipeline over the tag and replacement rows, tag SECDED, hit and miss decision,
+       MSHR and WBQ lookups, allocation, B and data-op generation, array initialization.
+       Contains ``cml_repl``.
+   * - ``cml_repl``
+     - SRRIP update, the RRIP victim and, later, the bank-aware search lanes.
+   * - ``cml_mshr``
+     - 32 miss trackers, line CAM and reserved-way mask, waiting lists, AR issue, fill beats
+       from R or from the WBQ, completion streaming.
+   * - ``cml_data``
+     - Data-op queue, two beat banks with SECDED per 64-bit word, fill beat writes,
+       read-modify-write, poisoning, victim reads to the WBQ, R output buffer.
+   * - ``cml_wbq``
+     - 16-entry write-back buffer, line CAM, pins, same-line ordering, AXI4 write master.
+   * - ``cml_blp``
+     - 256-bit bank tracker with its set, clear and sweep sources and the outgoing hint.
+       ``cml_bank_hash`` is the XOR hash used for every bank ID.
+   * - ``cml_csr``
+     - APB registers, maintenance sequencer, error log and interrupt.
+
+Tag pipeline
+------------
+
+Passes start only on even cycles. The tag pipeline keeps its own cycle parity, cleared by
+reset. A normal pass takes a two-cycle beat, and a long pass takes four. The two-cycle beat
+lets a single-port macro do a read at I and a write at W (always odd) for every pass, and it
+matches the slave port, which moves one line per two cycles.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 12 12 66
+
+   * - Stage
+     - Normal
+     - Long
+     - Work
+   * - I
+     - 0
+     - 0
+     - Pass taken from ``cml_req_in``. Tag row and replacement row read.
+   * - T1
+     - 1
+     - 1
+     - SECDED decode of 16 tag entries, tag compare, MSHR and WBQ CAM lookups, reserved-way
+       mask, RRIP victim, read-miss notice for the ID hold, WBQ pin. Lanes on ways 0 to 3.
+   * - T2
+     - 2
+     - 2
+     - Decision of a normal pass. Lanes on ways 4 to 7.
+   * - S3
+     - --
+     - 3
+     - Lanes on ways 8 to 11.
+   * - S4
+     - --
+     - 4
+     - Lanes on ways 12 to 15. Decision of a long pass.
+   * - W
+     - 3
+     - 5
+     - Rows written back if changed. B, data ops, MSHR allocate or attach, WBQ allocate,
+       tracker set and outgoing hint, maintenance result.
+
+A pass is long when it allocates and its set holds a DIRTY unreserved way, when the search is
+disabled and its RRIP victim is DIRTY, or when it is a maintenance step. The pipeline knows
+this at T1 and keeps the issue slot closed in cycle 2, so the next pass starts at cycle 4 at
+the earliest. At most two passes are ever past I and not yet past W.
+
+We read and write the rows whole. The tag row holds 16 entries (tag, state and SECDED each)
+and the replacement row holds 16 RRPVs and the MRU way. The macros need no write mask.
+
+After reset the pipeline writes every set with all ways INVALID (good check bits), every RRPV
+3 and MRU 0, one set per cycle. ``o_init_done`` rises after the last set, and the issue slot
+stays closed until then.
+
+Issue, holds and credits
+------------------------
+
+``cml_req_in`` takes its sources in round robin: the AR queue head, the ID wait buffer head,
+the AW queue head once its W data is complete, and the maintenance sequencer. It may pick the
+candidate in the odd cycle and register it, and it checks the holds in the even cycle. A pass
+is issued only when it can finish, and it is never rejected or replayed after issue.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Hold
+     - Condition
+   * - Set conflict
+     - The candidate's set matches a busy slot (a pass issued earlier that has not finished
+       its W cycle), or the set an MSHR is streaming its completion into.
+   * - Read ID
+     - Reads only (supported and unsupported). The pending-miss bit of the ARID is set. The bit
+       is set at T1 of a read that misses or attaches to an MSHR and cleared when the MSHR
+       queues that read's op. A held read moves to the 4-entry ID wait buffer, and a read whose
+       ID already has an entry there joins it, so the AR queue keeps moving.
+   * - Merge full
+     - Reads and writes. The line's MSHR holds five requests.
+   * - Set full
+     - Reads and writes. All 16 ways of the set are reserved.
+   * - Credits
+     - With *busy* the number of busy slots: a free MSHR count of at least *busy* + 1 for reads
+       and partial writes, a free WBQ count of at least *busy* + 1 for every request and
+       maintenance pass, a free data-op queue count of at least 2 x *busy* + 3 for every pass
+       (one slot spare for an MSHR op in the same cycle), and a B queue slot for writes.
+
+The free counts from ``cml_mshr``, ``cml_wbq`` and ``cml_data`` are registered and include
+every allocation made in an earlier cycle. Counting the busy passes against them is what lets
+a pass take its resources at W without a reservation handshake.
+
+Writes need no ID hold because every B leaves at W in pass order, and the AW queue issues from
+its head only. A read hit is known at T1 and its data op is in pass order from then on, so a
+same-ID read behind it can issue in the next even cycle.
+
+Unsupported requests become ``PASS_READ_ERR`` and ``PASS_WRITE_ERR``. They take the same
+holds as their kind, so their SLVERR keeps its place among the responses of the ID.
+
+Data array and the data-op queue
+--------------------------------
+
+The data array is two beat banks. Bank 0 holds beat 0 of every line and bank 1 beat 1, each
+288 bits wide (four 64-bit words, each with 8 SECDED bits). A line op uses the two banks in
+consecutive cycles, in burst order, so ops can start every cycle and beats leave in burst order.
+An op starts only when its first bank is free, so a WRAP read from beat 1 after an INCR read
+costs one idle cycle.
+
+The data-op queue holds ``OPQ_DEPTH`` (8) ops in order. It takes every push without a ready:
+pipe op 0, pipe op 1 and then the MSHR op, all in one cycle if need be. The credits above keep
+it from overflowing.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Op
+     - Action
+   * - ``OP_READ``
+     - Line read to R in burst order, corrected. An uncorrectable or poisoned word makes its
+       beat SLVERR.
+   * - ``OP_READ_ERR``
+     - SLVERR burst with zero data, no array access.
+   * - ``OP_WRITE``
+     - Full-line write from the WDB with fresh check bits. The WDB entry is then released.
+   * - ``OP_RMW``
+     - Read, merge the strobed bytes from the WDB, write with fresh check bits. A word only
+       partly covered and uncorrectable is stored with ``POISON_FLIP``. Later ops to the line
+       wait until the write is done.
+   * - ``OP_VICTIM``
+     - Both beats read raw (stored check bits, no correction) to a WBQ entry. With an MSHR, its
+       retire is reported to that MSHR.
+   * - ``OP_FENCE``
+     - No access. Its retire is reported to its MSHR.
+
+Fill beats do not go through the queue. They take free bank cycles, with a guarantee against
+starvation by ops. An op that enters the queue after a fill beat was accepted sees that beat.
+
+The R output comes from one in-order source, so bursts never interleave on the slave R
+channel. The output buffer is deep enough that back-to-back read hits keep R busy while RREADY
+stays high.
+
+Miss handling
+-------------
+
+An allocation happens entirely in the miss pass. The victim is chosen at T1 or S4, a DIRTY
+victim is sent to the WBQ, and the tag entry is rewritten with the new tag at W. The way stays
+reserved until the MSHR finishes. Reservation lives only in the MSHR, whose set lookup gives
+the reserved-way mask, and because an MSHR hit always wins over a tag hit, a reserved way is
+never read as a hit.
+
+Each MSHR holds the line, its way, the fill source (memory or a WBQ entry), the fill progress
+and up to five waiting requests (the first and four secondaries). A read waits with its ID and
+burst shape, and a write waits with its WDB entry.
+
+- Every allocation with an MSHR queues a victim op first: ``OP_VICTIM`` when the old line is
+  DIRTY, ``OP_FENCE`` otherwise. Fill beats for the way are written only after that op retires.
+  Older ops on the old line (hits queued behind a stalled R channel, MSHR replays, maintenance
+  victim reads) are ahead of it in the queue, so a fast fill can never overwrite data they
+  still have to read.
+- The AR leaves at W with ARID equal to the MSHR index. A beat that arrives before the victim
+  op has retired is held with RREADY low.
+- Each R beat is encoded and written straight into its bank of the reserved way, so there is
+  no fill buffer. Beats from different fills may interleave.
+- A fill from the WBQ uses the same write path. The MSHR waits for the entry's data to land,
+  reads both beats (corrected, with per-word poison), and then unpins the entry.
+- A response error on a fill poisons all four words of the beat, and an RUSER bit poisons its
+  word. The MSHR raises an error event.
+- When both beats are in, the MSHR claims the set, waits until no busy pass is on that set,
+  then pushes its waiting requests in arrival order, one op per cycle and only when the queue
+  has 2 x *busy* + 1 free slots: ``OP_READ`` for a read (releasing its ID hold in the same
+  cycle), ``OP_WRITE`` for a full write, ``OP_RMW`` for a partial write. Then it frees itself
+  and drops the claim.
+
+A B is sent at W for every write, including one that waits in an MSHR. That is safe because
+every later request to the line finds the MSHR and queues behind the write.
+
+Write-back buffer
+-----------------
+
+The WBQ has 16 entries with data in two beat banks, so an eviction writes each beat and later
+sends it without a port conflict. An entry's line is written at W of the evicting pass and is
+visible to the CAM from the next cycle. The victim op delivers its data a few cycles later.
+
+- The CAM returns only the newest, still forwardable entry of a line. A miss that hits it pins
+  the entry at T1. The pin is set at the end of that cycle and a B in the same cycle does not
+  free the entry, so the entry is never reused under a fill that still has to read it.
+- An entry is freed when its B has returned and it is not pinned.
+- An entry's data is never replaced. A second eviction of the same line takes a new entry, the
+  older entry stops being forwardable at once, and the new AW waits for the older B.
+- AWs leave oldest first with AWID equal to the entry index and full strobes. W data is
+  corrected, and a word that stays uncorrectable goes out with its WUSER bit and an error
+  event. A B with an error response raises ``ERR_WB_RESP`` and is reported to the maintenance
+  sequencer with the entry index.
+- ``o_occupied`` and the B reports let the sequencer wait for exactly the entries that were
+  occupied when a set/way step or a clean-all walk completed.
+
+Replacement and bank-aware search
+---------------------------------
+
+SRRIP uses 2-bit RRPVs, with hit and attach setting 0 and insertion setting 2. The victim is
+the lowest invalid unreserved way, or else the lowest unreserved way at RRPV 3 after every way
+has been aged by 3 minus the largest unreserved RRPV. The interface specification gives the
+exact rule.
+
+.. note::
+
+   The current RTL implements plain SRRIP. The search lanes are not built, the RRIP victim
+   always stands and ``SEARCH_DIS`` has no effect yet. The tracker, the hash and the
+   outgoing hint are built.
+
+The search will run when the RRIP victim is CLEAN, or DIRTY with its bank marked. It looks for
+a valid, DIRTY, unreserved, non-MRU way with a clean tag entry and an unmarked bank, highest
+RRPV first, then a bank group key other than the last one this slice selected, then the lowest
+way. Four lanes cover four ways per cycle over T1, T2, S3 and S4, which is why passes that
+need bank IDs take the four-cycle beat. Only long passes use the lanes, and a long pass closes
+the next issue slot, so two passes never need them at once.
+
+Lanes hash the raw tag bits from the macro in parallel with SECDED to keep T1 short. A way
+with a nonzero syndrome is never a candidate, which only loses a candidate. The set-index part
+of the hash is common to every way, so a lane hashes tag bits only. The search sees the
+tracker as registered at the end of the pass's I cycle.
+
+Bank tracker
+------------
+
+The tracker is 256 flops with seven sources: the own selection and two peer inputs set bits,
+four controller inputs clear bits, and the sweep clears one bit every ``INTERVAL`` cycles. A
+set wins over a clear of the same bit in one cycle. The own selection comes from W of a pass
+with a DIRTY victim. Its bank goes to ``o_hint_bank`` combinationally in the same cycle, and
+the bit is set at the end of it. ``o_tracker`` is registered.
+
+Maintenance
+-----------
+
+Maintenance steps are passes that share the pipeline with requests. Each step names one set
+and way. A DIRTY line is sent to the WBQ with ``OP_VICTIM`` and left CLEAN, or INVALID for
+clean and invalidate. A step that finds its way reserved returns ``retry`` and the sequencer
+issues it again. A set/way operation is one step. A clean-all is a walk over every set and way.
+When the step or walk has completed, the sequencer records ``o_occupied`` and reports the end
+only when every recorded entry has had its B.
+
+Budgets
+-------
+
+The targets are in the slice interface specification, section Performance targets. This
+section shows how the design reaches them.
+
+Read-hit latency, idle slice:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Cycle
+     - Step
+   * - 0
+     - AR handshake
+   * - 1 to 2
+     - Candidate registered, pass issued at the next even cycle (I)
+   * - 3 to 5
+     - T1 (hit known), T2, W (data op pushed)
+   * - 6
+     - Op picked from the queue
+   * - 7
+     - Bank 0 read
+   * - 8
+     - Correction
+   * - 9 to 10
+     - First R beat valid
+
+The budget is 10 cycles against the 14-cycle target, which leaves room for a register slice
+on the R path.
+
+R-channel busy: one pass per two cycles and two beats per read give a ceiling of 100%. A WRAP
+read from beat 1 after a read that ended in bank 1 costs one cycle. The 90% target leaves
+room for those and for fill beats that take bank cycles.
+
+MSHR count: 12.8 GB/s x 150 ns / 64 bytes is 30 lines in flight, so we have 32. An MSHR lives
+for the memory latency plus about 8 cycles (I to W, two beats, encode and bank write,
+completion). With the AR sent at W, the 32 trackers carry 12.8 GB/s when the memory part of
+the miss latency is about 130 ns, which is the 150 ns miss latency of the requirements.
+
+Data banks: the two banks give one line op per cycle. A clean read miss costs a fill and a
+replayed read, two line ops, so misses at 12.8 GB/s (one line per two cycles) fill the banks.
+A DIRTY miss adds a victim read, and it needs a long pass, so it comes at most once per four
+cycles.
+
+WBQ data: an eviction writes two beats and sends two beats. With the data in two beat banks
+each bank sees one write and one read per eviction, which fits in a two-cycle pass.
+
+Area: the tracker (256 flops with seven sources), four lanes (about 23 masked tag bits to 8
+parity bits, a 256:1 bit select and a key compare each) and the hash are counted against the
+4% target. The mask registers are counted in ``cml_csr``. Our estimate is close to the limit,
+so the figure comes from the per-hierarchy area report of the full-build synthesis.
+
+Clock: 2.5 ns. The deepest planned paths are a lane (raw tag bits, masked parity, 256:1
+select, key compare) and the 32-entry MSHR CAM with the reserved-way mask, both at T1.
+
+Unit interfaces
+---------------
+
+Every interface below is one cycle, valid-qualified and without a ready unless a ready is
+listed. A CAM answer is combinational in the cycle of its lookup and comes from registered
+state.
+
+Issue (``cml_req_in`` and ``cml_tag_pipe``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 12 58
+
+   * - Signals
+     - From
+     - Meaning
+   * - ``slot_free``
+     - tag pipe
+     - High in an even cycle when initialization is done and no long pass closes the slot.
+       From registers only.
+   * - ``pass_valid``, ``pass``
+     - req_in
+     - The pass (``pass_t``). Taken when valid and ``slot_free``.
+   * - ``busy_valid``, ``busy_set``
+     - tag pipe
+     - One slot per pass issued in an earlier cycle that has not finished W. Registered.
+   * - ``mshr_check_line``, ``mshr_merge_full``, ``mshr_set_full``
+     - req_in, MSHR
+     - Merge-full and set-full answer for the candidate line, from registered state.
+   * - ``rd_miss_valid``, ``rd_miss_id``
+     - tag pipe
+     - T1 of a read that does not hit a valid unreserved way. Sets the pending-miss bit.
+   * - ``id_release_valid``, ``id_release_id``
+     - MSHR
+     - The MSHR queued a waiting read. Clears the pending-miss bit.
+   * - ``mshr_free``, ``wbq_free``, ``opq_free``
+     - MSHR, WBQ, data
+     - Registered free counts.
+   * - ``b_valid``, ``b_id``, ``b_resp``
+     - tag pipe
+     - B at W for every write, OKAY or SLVERR, in pass order.
+   * - ``maint_valid``, ``maint``, ``maint_accept``
+     - csr, req_in
+     - Maintenance step request, accepted in the cycle its pass issues.
+
+Lookup, allocation and attach (``cml_tag_pipe``, ``cml_mshr``, ``cml_wbq``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 12 58
+
+   * - Signals
+     - When
+     - Meaning
+   * - ``mshr_cam_line``, ``mshr_cam_hit``, ``mshr_cam_idx``, ``mshr_cam_way``,
+       ``mshr_resv_mask``
+     - T1
+     - MSHR lookup of the pass line and the reserved ways of its set.
+   * - ``wbq_cam_line``, ``wbq_cam_hit``, ``wbq_cam_idx``
+     - T1
+     - Newest forwardable WBQ entry of the line. Its data may not have landed.
+   * - ``wbq_pin_valid``, ``wbq_pin_idx``
+     - T1
+     - Read or partial write that misses tags and MSHRs and hits the WBQ. Pin set at the end of
+       the cycle, ahead of a B in the same cycle.
+   * - ``mshr_alloc_valid``, ``mshr_alloc``
+     - W
+     - New MSHR (line, way, fill source, first request) at ``mshr_alloc_idx``, the lowest free.
+   * - ``mshr_attach_valid``, ``mshr_attach_idx``, ``mshr_attach_req``
+     - W
+     - Request added to an MSHR's waiting list.
+   * - ``wbq_alloc_valid``, ``wbq_alloc_line``
+     - W
+     - DIRTY victim or maintenance write-back into entry ``wbq_alloc_idx``.
+   * - ``track_set_valid``, ``track_set_bank``
+     - W
+     - Bank of every DIRTY victim, to the tracker and the outgoing hint.
+   * - ``maint_done_valid``, ``maint_result``
+     - W
+     - End of a maintenance step: wrote back, or retry on a reserved way.
+
+Data path (``cml_data``, ``cml_mshr``, ``cml_wbq``, ``cml_req_in``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 12 58
+
+   * - Signals
+     - From
+     - Meaning
+   * - ``pipe_op_valid[1:0]``, ``pipe_op[1:0]``
+     - tag pipe
+     - Ops at W. Op 0 enters before op 1, and op 1 comes only with op 0.
+   * - ``mshr_op_valid``, ``mshr_op``
+     - MSHR
+     - Completion op, after the pipe ops of the same cycle.
+   * - ``fill_valid``, ``fill``, ``fill_ready``
+     - MSHR
+     - Fill beat write with per-word poison. Ready from the data unit.
+   * - ``vop_retire_valid``, ``vop_retire_idx``
+     - data
+     - Victim op or fence of an MSHR retired. Fill writes for that MSHR may start.
+   * - ``wdb_rd_idx``, ``wdb_rd_data``, ``wdb_rd_mask``, ``wdb_release_*``
+     - data, req_in
+     - Combinational WDB read and release after a write or read-modify-write.
+   * - ``evict_valid``, ``evict_idx``, ``evict_beat``, ``evict_data``
+     - data
+     - Raw victim beats to a WBQ entry. Always accepted.
+   * - ``wbq_landed``
+     - WBQ
+     - Both beats of an entry written.
+   * - ``fwd_valid``, ``fwd_idx``, ``fwd_beat``, ``fwd_ready``
+     - MSHR, WBQ
+     - Forward read request, granted in the same cycle.
+   * - ``fwd_rvalid``, ``fwd_rdata``, ``fwd_rpoison``
+     - WBQ
+     - Corrected forward data one cycle after the grant.
+   * - ``unpin_valid``, ``unpin_idx``
+     - MSHR
+     - Both forward beats read.
+   * - ``stream_valid``, ``stream_set``
+     - MSHR
+     - Set claimed by a completing MSHR. Registered.
+
+Configuration, maintenance and errors (``cml_csr``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 12 58
+
+   * - Signals
+     - From
+     - Meaning
+   * - ``search_disable``, ``hash_mask``, ``sweep_interval``
+     - csr
+     - Register values.
+   * - ``wbq_occupied``, ``wbq_b_done_valid``, ``wbq_b_done_idx``, ``wbq_b_done_err``
+     - WBQ
+     - Occupied entries and each B with its error flag.
+   * - ``err[3:0]``
+     - tag pipe, data, MSHR, WBQ
+     - One-cycle error events (``err_event_t``) in that source order.
+   * - ``init_done``
+     - tag pipe
+     - Registered. Holds off the slave port and APB.

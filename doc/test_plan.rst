@@ -1,0 +1,481 @@
+Canmore-LLC test plan
+=====================
+
+The slice is verified at the top level against one transaction-level reference model, and
+the units with the hardest internal rules also get testbenches of their own. The model and
+every top-level test are written from the slice interface specification, without reading the
+RTL. Where a test and the RTL disagree, the specification decides which one is fixed.
+
+This document is the plan. It records no results, and a test named here exists only once it
+is in the repository. Results, missed targets and failing tests are recorded with the results.
+
+Testbench
+---------
+
+The top-level testbench is module-based SystemVerilog with tasks and bus-functional models.
+There is one Verilator binary per build. A test is chosen with ``+test=<name>`` and a seed
+with ``+seed=<n>``. Most tests run on the layout build (256 sets), where initialization takes
+256 cycles instead of 2048, and a subset runs on the full build.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Component
+     - Job
+   * - AXI4 master BFM
+     - Drives the slave port: every burst shape, supported and unsupported, random IDs,
+       W before or after AW, random valid gaps, random RREADY and BREADY backpressure.
+   * - Memory model
+     - AXI4 slave on the master port with a DDR5 controller model: one 48-entry write queue
+       per channel that drains from 40 entries down to 8, charging 2 cycles for a write to a
+       different bank group, 8 for the same bank group and a different bank, and 32 for a
+       same-bank row conflict. Programmable read latency (0 upward), R interleaving across
+       IDs, random AR, AW and W backpressure, error responses and RUSER poison on request.
+       It drives the controller clear inputs when the last pending write to a bank issues.
+   * - Peer hint generators
+     - Fifteen generators announce random banks. Their announcements are merged onto the two
+       peer inputs, and any excess in a cycle is dropped, which the specification allows.
+   * - APB master
+     - Register reads and writes, maintenance operations, interrupt handling.
+   * - Reference model
+     - Holds memory contents and the cache's tag, state, RRPV, MRU and tracker state. It
+       predicts every response, the acceptable range of read data (the prefix rule of the
+       specification), write-back data, hint banks and, where the specification makes them
+       exact, victims.
+   * - Port checkers
+     - AXI4 and APB protocol rules on every port, per-ID order, no R interleaving, the
+       master-side rules of the specification (one AR per ARID, no two ARs for one line, no AR
+       for a line with a write-back in flight, same-line write-backs in order, full strobes,
+       ARLEN and AWLEN 1).
+   * - Watchdog
+     - Enforces the completion bound of the specification with the test's *L* and *N*, and a
+       per-test cycle limit. An expiry is a failure.
+   * - Error injector
+     - Flips stored bits in the behavioural RAM models (one bit for a correctable error, two
+       bits in one word or entry for an uncorrectable one).
+
+Every test runs with assertions on, from random initial state (``--x-initial unique
+--x-assign unique`` and ``+verilator+rand+reset+2``), on fixed seeds. A test ends with a
+flush by clean-all, after which the model compares memory with its own copy. Until clean-all
+is built, a test reads back every line it wrote instead. A test passes only when every check
+has run and none failed.
+
+Top-level tests
+---------------
+
+The last column names the design-review rows that the test exercises.
+
+Reset and initialization
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 58 20
+
+   * - Test
+     - Checks
+     - Rows
+   * - ``reset_first_access``
+     - Ready outputs stay low through initialization and rise by ``SETS`` + 8. Requests
+       offered from cycle 1 are accepted no earlier. Every register reads its reset value. A
+       read offered in the first cycle after initialization misses, sends one AR and returns
+       memory data, and the first allocation of a set takes way 0.
+     - DR8
+   * - ``reset_during_init``
+     - Reset asserted at several points of the initialization. The initialization restarts
+       and the bound counts from the new release. First access as above.
+     - DR8
+   * - ``reset_mid_traffic``
+     - Reset asserted with R, W and B outstanding on both ports and APB busy, with every BFM
+       and the memory model reset alongside. Every output is low in reset, hint inputs are
+       ignored in reset, no stale beat or response appears afterwards, and the first access
+       after initialization sees an empty cache and an empty tracker.
+     - DR8
+
+Requests and ordering
+~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 58 20
+
+   * - Test
+     - Checks
+     - Rows
+   * - ``burst_shapes``
+     - Every supported read and write shape (INCR with AxLEN 0 at either beat, INCR AxLEN 1,
+       WRAP from either beat, unaligned INCR starts), beat order, RLAST, strobe merging,
+       writes with no strobe set.
+     -
+   * - ``unsupported_requests``
+     - Each unsupported kind (FIXED, reserved burst, every other size, AxLEN 2 to 255, WRAP
+       with AxLEN 0 or unaligned, INCR leaving the line): ARLEN + 1 SLVERR beats with zero
+       data, W taken to WLAST, one SLVERR B, its place in the ID order, and no state change
+       (no master traffic, later hits unchanged, no error logged).
+     -
+   * - ``exclusive_and_attributes``
+     - AxLOCK, AxCACHE and AxPROT in every combination: served as normal requests and
+       answered OKAY.
+     -
+   * - ``per_id_order``
+     - Random IDs over a hit and miss mix: R in AR order per ARID, B in AW order per AWID,
+       no R interleaving.
+     -
+   * - ``rd_wr_same_line``
+     - Reads and writes of one line outstanding together, random IDs and timing: every read
+       returns a prefix within the envelope of the specification, and both beats of a read
+       come from the same prefix.
+     -
+   * - ``write_order_same_line``
+     - Writes to one line with different IDs and overlapping strobes: the later AW leaves
+       its data, in the cache and in memory after the flush.
+     -
+   * - ``wrap_incr_alternate``
+     - Alternating WRAP-from-beat-1 and INCR reads of hit lines: beat order, data, and the
+       bank-port assertion in ``cml_data``.
+     - DR5
+
+Performance
+~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 58 20
+
+   * - Test
+     - Checks and measures
+     - Rows
+   * - ``rd_hit_latency``
+     - Idle read hit, every burst shape: cycles from AR handshake to first R beat. Target:
+       at most 14.
+     -
+   * - ``rd_hit_stream_busy``
+     - All-hit random reads, random IDs and shapes, RREADY always high: fraction of R cycles
+       busy over the measurement window. Target: at least 90%.
+     -
+   * - ``same_id_hit_stream``
+     - All-hit reads with one ARID: R busy, compared with ``rd_hit_stream_busy``.
+     - DR4
+   * - ``random_id_miss_mix``
+     - Random 8-bit IDs with a miss-heavy mix: read issue rate and per-ID order.
+     - DR10
+   * - ``miss_stream_bandwidth``
+     - Read misses only, memory read latency 52 cycles (130 ns): fill bandwidth against
+       12.8 GB/s (one line per two cycles).
+     - DR13
+   * - ``eviction_heavy``
+     - Write-heavy traffic over four times the capacity with forwards from the WBQ:
+       write-back throughput, WBQ port assertions, memory contents.
+     - DR12
+   * - ``search_bank_spread``
+     - Sixteen requesters, write-heavy mix, footprint four times the slice, run with
+       ``SEARCH_DIS`` 0 and 1: mean distinct banks holding writes when the controller model
+       starts a drain, and hit rate. Target: at least 20% more banks, hit rate within one
+       percentage point. Expected to fail until the search is built.
+     - DR11
+
+Misses, trackers and the write-back buffer
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 58 20
+
+   * - Test
+     - Checks
+     - Rows
+   * - ``mshr_merge``
+     - Reads and writes to a line with an MSHR: served after the fill in arrival order,
+       writes answered before the fill, one AR only.
+     -
+   * - ``merge_full``
+     - A sixth request to a line with five waiting: held, then served as a hit.
+     -
+   * - ``set_full``
+     - Sixteen misses to one set with slow memory, then a seventeenth request to the set:
+       held until a fill completes, then allocated.
+     -
+   * - ``mshr_full``
+     - Thirty-two misses outstanding: later reads and partial writes wait, full-line writes go
+       on, everything completes within the bound.
+     -
+   * - ``fill_interleave``
+     - Fill beats of different ARIDs interleaved and reordered, zero-latency memory, RREADY
+       drops: data and poison land in the right lines.
+     -
+   * - ``wbq_forward``
+     - Miss to a line whose write-back is held by AWREADY low: no AR, data from the WBQ, then
+       the write-back completes.
+     -
+   * - ``wbq_pin_b_race``
+     - A miss hits a WBQ entry whose B arrives in the cycle of the lookup, the cycle after and
+       just before the forward read, with the entry then reused by another eviction: the fill
+       gets its own line's data.
+     - DR2, DR15
+   * - ``evict_refill_reevict``
+     - A line in the WBQ is refilled from it, written and evicted again with AWREADY low,
+       released at each point, and read between the two evictions: two AWs in order, newest
+       data in memory last, the read sees the newest data.
+     - DR3
+   * - ``victim_fence_r_stall``
+     - RREADY held low with hits queued on a way, then a miss that takes that way with a fast
+       fill. Repeated with a clean-and-invalidate victim read queued. Old reads return old
+       data, and the write-back carries the old line.
+     - DR1
+   * - ``hit_on_victim``
+     - A request for a line issued right behind the pass that chose that line as victim,
+       for CLEAN and DIRTY victims: the request misses and is filled from the WBQ copy or
+       from memory.
+     -
+   * - ``id_wait_buffer_full``
+     - Many reads of a few IDs with misses, enough to fill the ID wait buffer, followed by
+       hits of other IDs: per-ID order, no deadlock, reads of other IDs keep going until the
+       buffer is full.
+     - DR10
+   * - ``srrip_victims``
+     - Sets filled and refilled with one request at a time: every victim and every RRPV
+       follows the SRRIP rule, seen through AW addresses and later misses.
+     -
+   * - ``search_victim_rule``
+     - Victims under the search, including a set where every DIRTY way maps to a marked bank,
+       MRU exclusion and the bank-group preference. Expected to fail until the search is
+       built.
+     - DR11, DR14
+
+Bank hints
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 58 20
+
+   * - Test
+     - Checks
+     - Rows
+   * - ``hint_sideband``
+     - One ``o_hint_valid`` pulse per DIRTY selection, eviction or maintenance, with the hash
+       of the line, for the reset masks and random masks. The hint sequence matches the AW
+       order. Peer sets and controller clears on one bank in one cycle, and random hint
+       storms, never change data.
+     -
+
+Maintenance and registers
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 58 20
+
+   * - Test
+     - Checks
+     - Rows
+   * - ``apb_registers``
+     - Reset value, access type and width of every field, unmapped offsets with PSLVERR,
+       writes to read-only registers, PREADY low during initialization, ``INTERVAL`` 0 and
+       nonzero accepted.
+     - DR9
+   * - ``setway_ops``
+     - Clean and clean-and-invalidate on INVALID, CLEAN, DIRTY and reserved ways, GO while
+       busy ignored, ``SETWAY_DONE`` interrupt.
+     -
+   * - ``setway_busy_until_b``
+     - Set/way clean of a DIRTY line with B delayed and other entries occupied: ``BUSY`` stays
+       high until every entry occupied at the end of the step has its B, and memory holds the
+       line when ``BUSY`` reads 0. Expected to fail until the registers and maintenance are
+       built.
+     - DR16
+   * - ``clean_all_basic``
+     - Clean-all over a cache with DIRTY lines and no traffic: memory matches the model at
+       ``DONE``, ``CLEANALL_DONE`` interrupt, duration within the bound.
+     -
+   * - ``clean_all_aw_stall``
+     - Clean-all with AWREADY stalled and a line that was DIRTY at GO evicted by traffic ahead
+       of the walk: ``DONE`` waits for that write-back.
+     - DR6
+   * - ``clean_all_misses_in_flight``
+     - Clean-all while misses are outstanding, including write misses: reserved ways are
+       waited for and cleaned, memory holds every write whose B preceded GO.
+     -
+   * - ``wb_bresp_error``
+     - SLVERR and DECERR on write-backs from eviction, set/way and clean-all: ``ERR_WB_RESP``
+       with the line address, ``UE`` interrupt, ``FAIL`` in the operation's status.
+     - DR17
+
+Errors
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 58 20
+
+   * - Test
+     - Checks
+     - Rows
+   * - ``ecc_tag_errors``
+     - Single-bit tag errors are corrected, written back and logged once. Double-bit tag
+       errors make the way INVALID and are logged. Log fields, counters, overflow.
+     -
+   * - ``ecc_data_errors``
+     - Data CE corrected on R and logged. Data UE gives SLVERR on that beat only. Partial write
+       over a UE word stores it poisoned, a full-word write clears it.
+     -
+   * - ``poison_roundtrip``
+     - UE word in a DIRTY line, evicted with its WUSER bit, read again: SLVERR. Fills with
+       RUSER poison and with error responses: the right words poisoned.
+     - DR7
+   * - ``wb_single_bit_error``
+     - Single-bit error in victim data: corrected on W and on a forward, ``ERR_WB_CE``
+       logged.
+     -
+
+Random
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 58 20
+
+   * - Test
+     - Checks
+     - Rows
+   * - ``random_mix``
+     - Random reads and writes of every shape, random IDs, a footprint from a few sets to
+       several times the capacity, full model checking.
+     -
+   * - ``random_backpressure``
+     - As ``random_mix`` with random backpressure on every ready input and memory latency
+       from zero upward.
+     - DR1
+   * - ``random_errors``
+     - As ``random_mix`` with injected tag and data errors, fill errors and write-back
+       error responses, checked against the model's error predictions.
+     -
+   * - ``random_maintenance``
+     - As ``random_mix`` with set/way operations and clean-alls at random times.
+     - DR6
+
+Unit tests
+----------
+
+Unit testbenches sit in ``dv/unit`` as ``<unit>_tb``. Each one is self-checking, takes
+``+seed=<n>``, ends with a cycle watchdog and prints ``PASS <name>`` or ``FAIL <name>:
+<reason>`` as its last line.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 54 20
+
+   * - Test
+     - Checks
+     - Rows
+   * - ``secded_exhaustive``
+     - Encode and decode for 64-bit words and both tag widths: every single-bit error
+       corrected, every double-bit error flagged, ``POISON_FLIP`` decodes as uncorrectable.
+     -
+   * - ``fifo_random``
+     - ``cml_fifo`` and ``cml_skid`` against a queue model under random push, pop and ready.
+     -
+   * - ``bank_hash_vectors``
+     - ``cml_bank_hash`` against a parity model for random addresses and masks, and the
+       reset masks.
+     -
+   * - ``blp_set_clear_same_cycle``
+     - Every combination of own, peer and controller sources on one bank in one cycle, and
+       on different banks.
+     -
+   * - ``blp_sweep``
+     - Sweep timing and order for several intervals, 0 disables it, interval written during
+       a sweep.
+     - DR9
+   * - ``wbq_same_line_order``
+     - Second allocation of a line: older entry stops forwarding, new AW waits for the older
+       B, pin against B in one cycle.
+     - DR2, DR3, DR15
+   * - ``mshr_fill_order``
+     - Interleaved fills, victim-op gating, WBQ forwards, completion streaming with busy
+       passes and queue credits.
+     - DR1
+   * - ``data_bank_ports``
+     - Op sequences with fills: one access per bank per cycle, burst order, RMW hold,
+       poison rules.
+     - DR5
+   * - ``req_in_holds``
+     - Every hold and credit rule, ID wait buffer order and fullness, unsupported request
+       classification, WDB merging with W before AW.
+     - DR10
+
+Cover points
+------------
+
+Cover points are counted from the coverage database. Each must be hit at least once over the
+test suite.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Cover point
+     - Event
+   * - ``cp_wrap_beat1_after_incr``
+     - WRAP read from beat 1 queued right behind a read ending in bank 1
+   * - ``cp_same_id_hit_behind_hit``
+     - Same-ID read issued in the even cycle after a hit's T1
+   * - ``cp_long_pass``
+     - Long pass followed by a closed issue slot
+   * - ``cp_id_wait_full``
+     - ID wait buffer full with the AR head ID-held
+   * - ``cp_merge_full``
+     - Merge-full hold
+   * - ``cp_set_full``
+     - Set-full hold
+   * - ``cp_mshr_credit_hold``
+     - Hold on MSHR credits
+   * - ``cp_wbq_credit_hold``
+     - Hold on WBQ credits
+   * - ``cp_opq_credit_hold``
+     - Hold on data-op queue credits
+   * - ``cp_fill_held_by_victim_op``
+     - Fill beat waiting for its victim op with RREADY low
+   * - ``cp_fill_interleave``
+     - Beats of two fills interleaved on R
+   * - ``cp_forward_before_landed``
+     - Forward requested before the entry's data landed
+   * - ``cp_pin_b_same_cycle``
+     - Pin and B of one entry in one cycle
+   * - ``cp_second_eviction_same_line``
+     - Second WBQ entry for a line with the first still waiting for B
+   * - ``cp_rmw_hold``
+     - Op held behind a read-modify-write of its line
+   * - ``cp_tag_ce``, ``cp_tag_ue``
+     - Tag errors
+   * - ``cp_data_ce``, ``cp_data_ue``
+     - Data errors on R
+   * - ``cp_poison_partial_write``, ``cp_poison_full_clear``
+     - Partial write over a UE word, full-word write over a poisoned word
+   * - ``cp_fill_resp_error``, ``cp_fill_ruser``
+     - Fill errors
+   * - ``cp_wb_ce``, ``cp_wb_ue``, ``cp_wb_bresp_error``
+     - Write-back errors
+   * - ``cp_err_overflow``, ``cp_err_count_saturate``
+     - Log overflow, counter saturation
+   * - ``cp_maint_retry``
+     - Maintenance step on a reserved way
+   * - ``cp_cleanall_with_misses``
+     - Clean-all walk while MSHRs are busy
+   * - ``cp_peer_clear_same_bank``
+     - Set and clear of one bank in one cycle
+   * - ``cp_unsupported_each_kind``
+     - Every unsupported request kind, read and write
+   * - ``cp_exclusive``
+     - Exclusive read and write
+   * - ``cp_reset_mid_r``, ``cp_reset_mid_w``, ``cp_reset_in_init``
+     - Reset with R or W in flight, reset during initialization
+
+Coverage and other runs
+-----------------------
+
+- Line and branch coverage of the RTL must reach 90%, and every exclusion carries a reason.
+- ``make synth`` reports area per hierarchy for the 4% target and timing at 400 MHz at the
+  slow corner (DR11, DR14).
+- Formal proofs and mutants are not part of this plan yet.
