@@ -2,46 +2,587 @@
 module cml_data
   import cml_pkg::*;
 (
-  input  logic                             i_clk,
-  input  logic                             i_rst_n,
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // OP QUEUE
+    input  logic     [    1:0] i_pipe_op_valid,
+    input  data_op_t [    1:0] i_pipe_op,
+    input  logic               i_mshr_op_valid,
+    input  data_op_t           i_mshr_op,
+    output logic     [OPQ_W:0] o_opq_free,
+
+    // FILL BEATS AND VICTIM OP RETIRE
+    input  logic       i_fill_valid,
+    input  fill_beat_t i_fill,
+    output logic       o_fill_ready,
+    output logic       o_vop_retire_valid,
+    output mshr_idx_t  o_vop_retire_idx,
+
+    // WDB READ PORT
+    output wdb_idx_t                   o_wdb_rd_idx,
+    input  logic     [LINE_DATA_W-1:0] i_wdb_rd_data,
+    input  logic     [ LINE_BYTES-1:0] i_wdb_rd_mask,
+    output logic                       o_wdb_release_valid,
+    output wdb_idx_t                   o_wdb_release_idx,
+
+    // VICTIM DATA TO THE WBQ
+    output logic                      o_evict_valid,
+    output wbq_idx_t                  o_evict_idx,
+    output logic                      o_evict_beat,
+    output logic     [BEAT_ECC_W-1:0] o_evict_data,
+
+    // AXI4 SLAVE R
+    output logic                     o_s_rvalid,
+    input  logic                     i_s_rready,
+    output axi_id_t                  o_s_rid,
+    output logic    [AXI_DATA_W-1:0] o_s_rdata,
+    output logic    [           1:0] o_s_rresp,
+    output logic                     o_s_rlast,
+
+    // ERRORS
+    output err_event_t o_err
+);
+
+  // SIZES
+  localparam int unsigned LAST_STEP = 3;  // a read-modify-write writes its second beat at step 3
+  localparam int unsigned BEAT_BYTES = LINE_BYTES / BEATS;
+  localparam int unsigned WORD_BYTES = WORD_W / 8;
+  localparam int unsigned RBUF_DEPTH = 4;
+  localparam int unsigned RBUF_COUNT_W = $clog2(RBUF_DEPTH + 1);
+  localparam int unsigned RBUF_W = ID_W + AXI_DATA_W + 2 + 1;
+  localparam int unsigned FILL_SLOTS = 2;
+  localparam int unsigned FILL_COUNT_W = $clog2(FILL_SLOTS + 1);
+  localparam int unsigned FILL_PATIENCE = 2;
+  localparam int unsigned WAIT_W = 2;
+
+  // Resources an op holds in one cycle. Bits 0 and 1 are the beat banks.
+  localparam int unsigned USE_W = 5;
+  localparam int unsigned USE_CORR = 2;  // decode path in the following cycle
+  localparam int unsigned USE_EVICT = 3;  // evict port in the following cycle
+  localparam int unsigned USE_WDB = 4;
+
+  // Bank write sources
+  localparam logic [1:0] SRC_WDB = 2'd0;
+  localparam logic [1:0] SRC_MERGE = 2'd1;
+  localparam logic [1:0] SRC_FILL = 2'd2;
+
+  // Step k of an op is the cycle k after it leaves the queue. Beat b always lives in bank b.
+  function automatic logic [USE_W-1:0] op_use(input logic valid, input op_kind_e kind,
+                                              input logic first_beat, input logic two_beats,
+                                              input logic [1:0] step);
+    logic [USE_W-1:0] uses;
+    logic             beat_step;
+    uses      = '0;
+    beat_step = (step == 2'd0) || (step == 2'd1 && two_beats);
+    if (valid) begin
+      case (kind)
+        OP_READ: begin
+          if (beat_step) begin
+            uses[BEATS-1:0] = (first_beat ^ step[0]) ? 2'b10 : 2'b01;
+            uses[USE_CORR]  = 1'b1;
+          end
+        end
+        OP_READ_ERR: uses[USE_CORR] = (step == 2'd0);  // one beat per issue
+        OP_WRITE: begin
+          if (!step[1]) begin
+            uses[BEATS-1:0] = step[0] ? 2'b10 : 2'b01;
+            uses[USE_WDB]   = 1'b1;
+          end
+        end
+        OP_VICTIM: begin
+          if (!step[1]) begin
+            uses[BEATS-1:0] = step[0] ? 2'b10 : 2'b01;
+            uses[USE_EVICT] = 1'b1;
+          end
+        end
+        OP_RMW: begin
+          uses[BEATS-1:0] = step[0] ? 2'b10 : 2'b01;
+          uses[USE_CORR]  = !step[1];
+          uses[USE_WDB]   = (step == 2'd1) || (step == 2'd2);
+        end
+        default: ;
+      endcase
+    end
+    return uses;
+  endfunction
 
   // OP QUEUE
-  input  logic [1:0]                       i_pipe_op_valid,
-  input  data_op_t [1:0]                   i_pipe_op,
-  input  logic                             i_mshr_op_valid,
-  input  data_op_t                         i_mshr_op,
-  output logic [OPQ_W:0]                   o_opq_free,
+  logic     head_valid;
+  data_op_t head_op;
+  logic     start;
+  logic     pop;
 
-  // FILL BEATS AND VICTIM OP RETIRE
-  input  logic                             i_fill_valid,
-  input  fill_beat_t                       i_fill,
-  output logic                             o_fill_ready,
-  output logic                             o_vop_retire_valid,
-  output mshr_idx_t                        o_vop_retire_idx,
+  cml_data_opq u_opq (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_push_valid({i_mshr_op_valid, i_pipe_op_valid}),
+      .i_push_op   ({i_mshr_op, i_pipe_op}),
+      .i_pop       (pop),
+      .o_head_valid(head_valid),
+      .o_head      (head_op),
+      .o_free      (o_opq_free)
+  );
 
-  // WDB READ PORT
-  output wdb_idx_t                         o_wdb_rd_idx,
-  input  logic [LINE_DATA_W-1:0]           i_wdb_rd_data,
-  input  logic [LINE_BYTES-1:0]            i_wdb_rd_mask,
-  output logic                             o_wdb_release_valid,
-  output wdb_idx_t                         o_wdb_release_idx,
+  // STEP REGISTERS
+  logic     stage_valid_r[1:LAST_STEP];
+  data_op_t stage_op_r   [1:LAST_STEP];
 
-  // VICTIM DATA TO THE WBQ
-  output logic                             o_evict_valid,
-  output wbq_idx_t                         o_evict_idx,
-  output logic                             o_evict_beat,
-  output logic [BEAT_ECC_W-1:0]            o_evict_data,
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int unsigned s = 1; s <= LAST_STEP; s++) stage_valid_r[s] <= 1'b0;
+    end else begin
+      stage_valid_r[1] <= start;
+      for (int unsigned s = 2; s <= LAST_STEP; s++) stage_valid_r[s] <= stage_valid_r[s-1];
+    end
+  end
 
-  // AXI4 SLAVE R
-  output logic                             o_s_rvalid,
-  input  logic                             i_s_rready,
-  output axi_id_t                          o_s_rid,
-  output logic [AXI_DATA_W-1:0]            o_s_rdata,
-  output logic [1:0]                       o_s_rresp,
-  output logic                             o_s_rlast,
+  // An error burst leaves the head one beat at a time. Its step copy carries the beats still to
+  // come in burst.len, so the last one is marked.
+  logic     [LEN_W-1:0] err_beat_r;
+  logic                 err_last;
+  data_op_t             step_op;
 
-  // ERRORS
-  output err_event_t                       o_err
-);
+  assign err_last = (err_beat_r == head_op.burst.len);
+
+  always_comb begin
+    step_op = head_op;
+    if (head_op.kind == OP_READ_ERR) begin
+      step_op.burst.two_beats = 1'b0;
+      step_op.burst.len       = head_op.burst.len - err_beat_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) err_beat_r <= '0;
+    else if (pop) err_beat_r <= '0;
+    else if (start) err_beat_r <= err_beat_r + 1'b1;
+  end
+
+  always_ff @(posedge i_clk) begin
+    stage_op_r[1] <= step_op;
+    for (int unsigned s = 2; s <= LAST_STEP; s++) stage_op_r[s] <= stage_op_r[s-1];
+  end
+
+  // RESOURCE CHECK
+  // The op in step s holds stage_use[s][s] now and stage_use[s][s+j] j cycles from now.
+  logic [USE_W-1:0] head_use  [LAST_STEP+1];
+  logic [USE_W-1:0] stage_use [1:LAST_STEP] [LAST_STEP+1];
+  logic [USE_W-1:0] step1_now;
+  logic [USE_W-1:0] step2_now;
+  logic [USE_W-1:0] step3_now;
+  logic             fits;
+
+  always_comb begin
+    for (int unsigned k = 0; k <= LAST_STEP; k++) begin
+      head_use[k] = op_use(head_valid, head_op.kind, head_op.burst.first_beat,
+                           head_op.burst.two_beats, 2'(k));
+      for (int unsigned s = 1; s <= LAST_STEP; s++) begin
+        stage_use[s][k] = op_use(
+          stage_valid_r[s],
+          stage_op_r[s].kind,
+          stage_op_r[s].burst.first_beat,
+          stage_op_r[s].burst.two_beats,
+          2'(k)
+        );
+      end
+    end
+  end
+
+  assign step1_now = stage_use[1][1];
+  assign step2_now = stage_use[2][2];
+  assign step3_now = stage_use[3][3];
+
+  // Only step 0 is checked. With these use patterns any clash at a later step is also a clash at
+  // step 0, which an assertion below confirms.
+  assign fits = (head_use[0] & (step1_now | step2_now | step3_now)) == '0;
+
+  // FILL BUFFER
+  fill_beat_t                    fill_slot_r   [FILL_SLOTS];
+  logic       [FILL_COUNT_W-1:0] fill_count_r;
+  logic       [      WAIT_W-1:0] fill_wait_r;
+  logic                          fill_take;
+  logic                          fill_write;
+  logic                          fill_starving;
+  logic                          fill_hold;
+
+  assign o_fill_ready  = i_rst_n && (fill_count_r != FILL_COUNT_W'(FILL_SLOTS));
+  assign fill_take     = i_fill_valid && o_fill_ready;
+  assign fill_starving = (fill_wait_r >= WAIT_W'(FILL_PATIENCE));
+
+  always_ff @(posedge i_clk) begin
+    if (fill_write) fill_slot_r[0] <= fill_slot_r[1];
+    if (fill_take) fill_slot_r[fill_count_r[0]^fill_write] <= i_fill;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fill_count_r <= '0;
+      fill_wait_r  <= '0;
+    end else begin
+      fill_count_r <= fill_count_r + FILL_COUNT_W'(fill_take) - FILL_COUNT_W'(fill_write);
+      if (fill_count_r == '0 || fill_write) fill_wait_r <= '0;
+      else if (!fill_starving) fill_wait_r <= fill_wait_r + 1'b1;
+    end
+  end
+
+  // An op waits for a buffered fill of its line, because it was queued after the fill.
+  always_comb begin
+    fill_hold = 1'b0;
+    for (int unsigned s = 0; s < FILL_SLOTS; s++) begin
+      if (fill_count_r > FILL_COUNT_W'(s) && fill_slot_r[s].set == head_op.set
+          && fill_slot_r[s].way == head_op.way) begin
+        fill_hold = 1'b1;
+      end
+    end
+    if (head_op.kind == OP_READ_ERR) fill_hold = 1'b0;
+  end
+
+  // START
+  logic [RBUF_COUNT_W-1:0] rbuf_used_r;  // beats in the R buffer and on their way to it
+  logic [RBUF_COUNT_W-1:0] head_r_beats;
+  logic                    rbuf_room;
+  logic                    rmw_hold;
+  logic                    rbuf_pop;
+
+  always_comb begin
+    head_r_beats = '0;
+    if (head_op.kind == OP_READ) begin
+      head_r_beats = head_op.burst.two_beats ? RBUF_COUNT_W'(2) : RBUF_COUNT_W'(1);
+    end else if (head_op.kind == OP_READ_ERR) begin
+      head_r_beats = RBUF_COUNT_W'(1);
+    end
+    rbuf_room = ((RBUF_COUNT_W + 1)'(rbuf_used_r) + (RBUF_COUNT_W + 1)'(head_r_beats))
+              <= (RBUF_COUNT_W + 1)'(RBUF_DEPTH);
+  end
+
+  // A read-modify-write holds later ops of its line until both beats are written back.
+  always_comb begin
+    rmw_hold = 1'b0;
+    for (int unsigned s = 1; s < LAST_STEP; s++) begin
+      if (stage_valid_r[s] && stage_op_r[s].kind == OP_RMW && stage_op_r[s].set == head_op.set
+          && stage_op_r[s].way == head_op.way) begin
+        rmw_hold = 1'b1;
+      end
+    end
+    if (head_op.kind == OP_READ_ERR) rmw_hold = 1'b0;
+  end
+
+  assign start = head_valid && fits && rbuf_room && !rmw_hold && !fill_hold && !fill_starving;
+  assign pop   = start && (head_op.kind != OP_READ_ERR || err_last);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) rbuf_used_r <= '0;
+    else begin
+      rbuf_used_r <= rbuf_used_r + (start ? head_r_beats : '0) - RBUF_COUNT_W'(rbuf_pop);
+    end
+  end
+
+  // BANK ACCESS
+  logic         [      USE_W-1:0] start_now;
+  logic         [      BEATS-1:0] bank_en;
+  logic         [      BEATS-1:0] bank_we;
+  logic         [DATA_ADDR_W-1:0] bank_addr      [BEATS];
+  logic         [            1:0] bank_src       [BEATS];
+  logic         [      BEATS-1:0] fill_bank;
+  logic         [ BEAT_ECC_W-1:0] bank_wdata     [BEATS];
+  logic         [ BEAT_ECC_W-1:0] bank_rdata     [BEATS];
+  logic         [     BEAT_W-1:0] merge_data_r;
+  beat_poison_t                   merge_poison_r;
+
+  assign start_now = start ? head_use[0] : '0;
+
+  always_comb begin
+    for (int unsigned b = 0; b < BEATS; b++) begin
+      bank_en[b]   = 1'b0;
+      bank_we[b]   = 1'b0;
+      bank_addr[b] = {head_op.set, head_op.way};
+      bank_src[b]  = SRC_WDB;
+      fill_bank[b] = 1'b0;
+      if (start_now[b]) begin
+        bank_en[b] = 1'b1;
+        bank_we[b] = (head_op.kind == OP_WRITE);
+      end else if (step1_now[b]) begin
+        bank_en[b]   = 1'b1;
+        bank_we[b]   = (stage_op_r[1].kind == OP_WRITE);
+        bank_addr[b] = {stage_op_r[1].set, stage_op_r[1].way};
+      end else if (step2_now[b]) begin
+        bank_en[b]   = 1'b1;
+        bank_we[b]   = 1'b1;
+        bank_addr[b] = {stage_op_r[2].set, stage_op_r[2].way};
+        bank_src[b]  = SRC_MERGE;
+      end else if (step3_now[b]) begin
+        bank_en[b]   = 1'b1;
+        bank_we[b]   = 1'b1;
+        bank_addr[b] = {stage_op_r[3].set, stage_op_r[3].way};
+        bank_src[b]  = SRC_MERGE;
+      end else if (fill_count_r != '0 && fill_slot_r[0].beat == 1'(b)) begin
+        fill_bank[b] = 1'b1;
+        bank_en[b]   = 1'b1;
+        bank_we[b]   = 1'b1;
+        bank_addr[b] = {fill_slot_r[0].set, fill_slot_r[0].way};
+        bank_src[b]  = SRC_FILL;
+      end
+      bank_en[b] = bank_en[b] && i_rst_n;
+    end
+  end
+
+  assign fill_write = (fill_bank != '0) && i_rst_n;
+
+  for (genvar b = 0; b < BEATS; b++) begin : g_bank
+    logic         [BEAT_W-1:0] enc_data;
+    beat_poison_t              enc_poison;
+
+    always_comb begin
+      case (bank_src[b])
+        SRC_MERGE: begin
+          enc_data   = merge_data_r;
+          enc_poison = merge_poison_r;
+        end
+        SRC_FILL: begin
+          enc_data   = fill_slot_r[0].data;
+          enc_poison = fill_slot_r[0].poison;
+        end
+        default: begin
+          enc_data   = i_wdb_rd_data[b*BEAT_W+:BEAT_W];
+          enc_poison = '0;
+        end
+      endcase
+    end
+
+    cml_data_beat_enc u_enc (
+        .i_data  (enc_data),
+        .i_poison(enc_poison),
+        .o_beat  (bank_wdata[b])
+    );
+
+    cml_sram_1p #(
+        .DEPTH(DATA_DEPTH),
+        .WIDTH(BEAT_ECC_W)
+    ) u_sram (
+        .i_clk  (i_clk),
+        .i_en   (bank_en[b]),
+        .i_we   (bank_we[b]),
+        .i_addr (bank_addr[b]),
+        .i_wdata(bank_wdata[b]),
+        .o_rdata(bank_rdata[b])
+    );
+  end
+
+  // WDB PORT
+  // The port belongs to whichever op needs it in this cycle. The check at start keeps it single.
+  always_comb begin
+    if (step1_now[USE_WDB]) o_wdb_rd_idx = stage_op_r[1].wdb;
+    else if (step2_now[USE_WDB]) o_wdb_rd_idx = stage_op_r[2].wdb;
+    else o_wdb_rd_idx = head_op.wdb;
+  end
+
+  assign o_wdb_release_valid = (stage_valid_r[1] && stage_op_r[1].kind == OP_WRITE)
+                             || (stage_valid_r[2] && stage_op_r[2].kind == OP_RMW);
+  assign o_wdb_release_idx = (stage_valid_r[1] && stage_op_r[1].kind == OP_WRITE)
+                           ? stage_op_r[1].wdb : stage_op_r[2].wdb;
+
+  // DECODE PATH
+  logic                      corr_valid;
+  logic                      corr_second;
+  op_kind_e                  corr_kind;
+  burst_t                    corr_burst;
+  axi_id_t                   corr_id;
+  set_t                      corr_set;
+  way_t                      corr_way;
+  logic                      corr_bank;
+  logic         [BEAT_W-1:0] dec_data;
+  beat_poison_t              dec_ce;
+  beat_poison_t              dec_ue;
+
+  assign corr_valid  = stage_use[1][0][USE_CORR] || stage_use[2][1][USE_CORR];
+  assign corr_second = stage_use[2][1][USE_CORR];
+  assign corr_kind   = corr_second ? stage_op_r[2].kind : stage_op_r[1].kind;
+  assign corr_burst  = corr_second ? stage_op_r[2].burst : stage_op_r[1].burst;
+  assign corr_id     = corr_second ? stage_op_r[2].id : stage_op_r[1].id;
+  assign corr_set    = corr_second ? stage_op_r[2].set : stage_op_r[1].set;
+  assign corr_way    = corr_second ? stage_op_r[2].way : stage_op_r[1].way;
+  assign corr_bank   = (corr_kind == OP_READ) ? (corr_burst.first_beat ^ corr_second) : corr_second;
+
+  cml_data_beat_dec u_dec (
+      .i_beat(corr_bank ? bank_rdata[1] : bank_rdata[0]),
+      .o_data(dec_data),
+      .o_ce  (dec_ce),
+      .o_ue  (dec_ue)
+  );
+
+  // READ-MODIFY-WRITE MERGE
+  // A word that stays uncorrectable and is not fully rewritten keeps a poison code.
+  logic         [    BEAT_W-1:0] wdb_beat;
+  logic         [BEAT_BYTES-1:0] wdb_beat_mask;
+  logic         [    BEAT_W-1:0] merged;
+  beat_poison_t                  merged_poison;
+
+  always_comb begin
+    wdb_beat = corr_second ? i_wdb_rd_data[BEAT_W+:BEAT_W] : i_wdb_rd_data[0+:BEAT_W];
+    wdb_beat_mask = corr_second ? i_wdb_rd_mask[BEAT_BYTES+:BEAT_BYTES]
+                                : i_wdb_rd_mask[0+:BEAT_BYTES];
+    for (int unsigned y = 0; y < BEAT_BYTES; y++) begin
+      merged[y*8+:8] = wdb_beat_mask[y] ? wdb_beat[y*8+:8] : dec_data[y*8+:8];
+    end
+    for (int unsigned w = 0; w < WORDS_PER_BEAT; w++) begin
+      merged_poison[w] = dec_ue[w] && !(&wdb_beat_mask[w*WORD_BYTES+:WORD_BYTES]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (corr_valid && corr_kind == OP_RMW) begin
+      merge_data_r   <= merged;
+      merge_poison_r <= merged_poison;
+    end
+  end
+
+  // R OUTPUT BUFFER
+  logic                    rbuf_push;
+  logic                    rbuf_empty;
+  logic                    unused_rbuf_full;
+  logic [RBUF_COUNT_W-1:0] unused_rbuf_count;
+  logic                    beat_error;
+  logic [      RBUF_W-1:0] rbuf_in;
+  logic [      RBUF_W-1:0] rbuf_out;
+
+  assign beat_error = (corr_kind == OP_READ_ERR) || (dec_ue != '0);
+  assign rbuf_push = corr_valid && (corr_kind == OP_READ || corr_kind == OP_READ_ERR);
+  assign rbuf_in = {
+    corr_id,
+    (corr_kind == OP_READ_ERR) ? BEAT_W'(0) : dec_data,
+    beat_error ? RESP_SLVERR : RESP_OKAY,
+    (corr_kind == OP_READ_ERR) ? (corr_burst.len == '0) : (!corr_burst.two_beats || corr_second)
+  };
+
+  cml_fifo #(
+      .WIDTH(RBUF_W),
+      .DEPTH(RBUF_DEPTH)
+  ) u_rbuf (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (rbuf_push),
+      .i_data (rbuf_in),
+      .i_pop  (rbuf_pop),
+      .o_data (rbuf_out),
+      .o_empty(rbuf_empty),
+      .o_full (unused_rbuf_full),
+      .o_count(unused_rbuf_count)
+  );
+
+  assign o_s_rvalid = !rbuf_empty && i_rst_n;
+  assign rbuf_pop = o_s_rvalid && i_s_rready;
+  assign {o_s_rid, o_s_rdata, o_s_rresp, o_s_rlast} = rbuf_out;
+
+  // VICTIM BEATS AND RETIRE
+  // Victim ops always read beat 0 first, so the step tells the beat.
+  assign o_evict_valid = stage_use[1][0][USE_EVICT] || stage_use[2][1][USE_EVICT];
+  assign o_evict_beat = stage_use[2][1][USE_EVICT];
+  assign o_evict_idx = o_evict_beat ? stage_op_r[2].wbq : stage_op_r[1].wbq;
+  assign o_evict_data = o_evict_beat ? bank_rdata[1] : bank_rdata[0];
+
+  assign o_vop_retire_valid = stage_valid_r[2] && stage_op_r[2].has_mshr
+                            && (stage_op_r[2].kind == OP_VICTIM || stage_op_r[2].kind == OP_FENCE);
+  assign o_vop_retire_idx = stage_op_r[2].mshr;
+
+  // ERROR EVENTS
+  // One decode per cycle, so one event per cycle. A beat with both kinds reports the UE.
+  err_event_t err_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) err_r <= '0;
+    else begin
+      err_r.valid <= corr_valid && (corr_kind != OP_READ_ERR) && (dec_ce != '0 || dec_ue != '0);
+      err_r.kind  <= (dec_ue != '0) ? ERR_DATA_UE : ERR_DATA_CE;
+      err_r.line  <= make_line('0, corr_set);
+      err_r.way   <= corr_way;
+    end
+  end
+
+  assign o_err = err_r;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  logic fill_meets_op;
+
+  always_comb begin
+    fill_meets_op = 1'b0;
+    if (stage_valid_r[1] && (stage_use[1][0][BEATS-1:0] != '0)
+        && stage_op_r[1].set == fill_slot_r[0].set && stage_op_r[1].way == fill_slot_r[0].way) begin
+      fill_meets_op = 1'b1;
+    end
+    for (int unsigned s = 2; s <= LAST_STEP; s++) begin
+      if (stage_valid_r[s] && stage_op_r[s].kind == OP_RMW
+          && stage_op_r[s].set == fill_slot_r[0].set && stage_op_r[s].way == fill_slot_r[0].way) begin
+        fill_meets_op = 1'b1;
+      end
+    end
+  end
+
+  for (genvar b = 0; b < BEATS; b++) begin : g_bank_check
+    a_bank_once :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(
+        {start_now[b], step1_now[b], step2_now[b], step3_now[b], fill_bank[b]}
+    ) <= 1);
+    a_write_full_mask :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      bank_en[b] && bank_we[b] && bank_src[b] == SRC_WDB
+      |-> &i_wdb_rd_mask[b*BEAT_BYTES+:BEAT_BYTES]);
+  end
+
+  logic later_clash;
+
+  always_comb begin
+    later_clash = 1'b0;
+    for (int unsigned j = 1; j < LAST_STEP; j++) begin
+      for (int unsigned s = 1; s + j <= LAST_STEP; s++) begin
+        if ((head_use[j] & stage_use[s][s+j]) != '0) later_clash = 1'b1;
+      end
+    end
+  end
+
+  a_no_later_clash :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) start |-> !later_clash);
+  a_corr_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(stage_use[1][0][USE_CORR] && stage_use[2][1][USE_CORR]));
+  a_evict_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(stage_use[1][0][USE_EVICT] && stage_use[2][1][USE_EVICT]));
+  a_wdb_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(
+      {start_now[USE_WDB], step1_now[USE_WDB], step2_now[USE_WDB]}
+  ) <= 1);
+  a_pipe_op_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_pipe_op_valid[1] |-> i_pipe_op_valid[0]);
+  a_rbuf_credit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    rbuf_used_r <= RBUF_COUNT_W'(RBUF_DEPTH));
+  a_r_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_s_rvalid && !i_s_rready
+    |=> o_s_rvalid && $stable(
+      {o_s_rid, o_s_rdata, o_s_rresp, o_s_rlast}
+  ));
+  a_release_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    start && head_op.kind == OP_WRITE
+    |=> o_wdb_release_valid && o_wdb_release_idx == $past(
+      head_op.wdb
+  ));
+  a_release_rmw :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    start && head_op.kind == OP_RMW
+    |=> ##1 o_wdb_release_valid && o_wdb_release_idx == $past(
+      head_op.wdb, 2
+  ));
+  a_release_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(stage_valid_r[1] && stage_op_r[1].kind == OP_WRITE
+      && stage_valid_r[2] && stage_op_r[2].kind == OP_RMW));
+  a_fill_after_ops :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fill_write |-> !fill_meets_op);
+`endif
 
 endmodule
