@@ -181,8 +181,9 @@ package cml_pkg;
 
   // Beat order of a read. Beat numbers are line halves (PA[5]).
   typedef struct packed {
-    logic first_beat;
-    logic two_beats;
+    logic             first_beat;
+    logic             two_beats;
+    logic [LEN_W-1:0] len;  // AxLEN, gives the beat count of an error burst
   } burst_t;
 
   typedef struct packed {

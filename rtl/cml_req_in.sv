@@ -2,80 +2,319 @@
 module cml_req_in
   import cml_pkg::*;
 (
-  input  logic                             i_clk,
-  input  logic                             i_rst_n,
-  input  logic                             i_init_done,
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_init_done,
 
-  // AXI4 SLAVE AW
-  input  logic                             i_s_awvalid,
-  output logic                             o_s_awready,
-  input  axi_id_t                          i_s_awid,
-  input  logic [ADDR_W-1:0]                i_s_awaddr,
-  input  logic [LEN_W-1:0]                 i_s_awlen,
-  input  logic [2:0]                       i_s_awsize,
-  input  logic [1:0]                       i_s_awburst,
+    // AXI4 SLAVE AW
+    input  logic                 i_s_awvalid,
+    output logic                 o_s_awready,
+    input  axi_id_t              i_s_awid,
+    input  logic    [ADDR_W-1:0] i_s_awaddr,
+    input  logic    [ LEN_W-1:0] i_s_awlen,
+    input  logic    [       2:0] i_s_awsize,
+    input  logic    [       1:0] i_s_awburst,
 
-  // AXI4 SLAVE W
-  input  logic                             i_s_wvalid,
-  output logic                             o_s_wready,
-  input  logic [AXI_DATA_W-1:0]            i_s_wdata,
-  input  logic [STRB_W-1:0]                i_s_wstrb,
-  input  logic                             i_s_wlast,
+    // AXI4 SLAVE W
+    input  logic                  i_s_wvalid,
+    output logic                  o_s_wready,
+    input  logic [AXI_DATA_W-1:0] i_s_wdata,
+    input  logic [    STRB_W-1:0] i_s_wstrb,
+    input  logic                  i_s_wlast,
 
-  // AXI4 SLAVE B
-  output logic                             o_s_bvalid,
-  input  logic                             i_s_bready,
-  output axi_id_t                          o_s_bid,
-  output logic [1:0]                       o_s_bresp,
+    // AXI4 SLAVE B
+    output logic          o_s_bvalid,
+    input  logic          i_s_bready,
+    output axi_id_t       o_s_bid,
+    output logic    [1:0] o_s_bresp,
 
-  // AXI4 SLAVE AR
-  input  logic                             i_s_arvalid,
-  output logic                             o_s_arready,
-  input  axi_id_t                          i_s_arid,
-  input  logic [ADDR_W-1:0]                i_s_araddr,
-  input  logic [LEN_W-1:0]                 i_s_arlen,
-  input  logic [2:0]                       i_s_arsize,
-  input  logic [1:0]                       i_s_arburst,
+    // AXI4 SLAVE AR
+    input  logic                 i_s_arvalid,
+    output logic                 o_s_arready,
+    input  axi_id_t              i_s_arid,
+    input  logic    [ADDR_W-1:0] i_s_araddr,
+    input  logic    [ LEN_W-1:0] i_s_arlen,
+    input  logic    [       2:0] i_s_arsize,
+    input  logic    [       1:0] i_s_arburst,
 
-  // PASS ISSUE
-  input  logic                             i_slot_free,
-  output logic                             o_pass_valid,
-  output pass_t                            o_pass,
+    // PASS ISSUE
+    input  logic  i_slot_free,
+    output logic  o_pass_valid,
+    output pass_t o_pass,
 
-  // HOLDS
-  input  logic [BUSY_SLOTS-1:0]            i_busy_valid,
-  input  set_t [BUSY_SLOTS-1:0]            i_busy_set,
-  input  logic                             i_stream_valid,
-  input  set_t                             i_stream_set,
-  output line_addr_t                       o_mshr_check_line,
-  input  logic                             i_mshr_merge_full,
-  input  logic                             i_mshr_set_full,
-  input  logic                             i_rd_miss_valid,
-  input  axi_id_t                          i_rd_miss_id,
-  input  logic                             i_id_release_valid,
-  input  axi_id_t                          i_id_release_id,
+    // HOLDS
+    input  logic       [BUSY_SLOTS-1:0] i_busy_valid,
+    input  set_t       [BUSY_SLOTS-1:0] i_busy_set,
+    input  logic                        i_stream_valid,
+    input  set_t                        i_stream_set,
+    output line_addr_t                  o_mshr_check_line,
+    input  logic                        i_mshr_merge_full,
+    input  logic                        i_mshr_set_full,
+    input  logic                        i_rd_miss_valid,
+    input  axi_id_t                     i_rd_miss_id,
+    input  logic                        i_id_release_valid,
+    input  axi_id_t                     i_id_release_id,
 
-  // CREDITS
-  input  logic [MSHR_W:0]                  i_mshr_free,
-  input  logic [WBQ_W:0]                   i_wbq_free,
-  input  logic [OPQ_W:0]                   i_opq_free,
+    // CREDITS
+    input logic [MSHR_W:0] i_mshr_free,
+    input logic [ WBQ_W:0] i_wbq_free,
+    input logic [ OPQ_W:0] i_opq_free,
 
-  // B FROM THE W STAGE
-  input  logic                             i_b_valid,
-  input  axi_id_t                          i_b_id,
-  input  logic [1:0]                       i_b_resp,
+    // B FROM THE W STAGE
+    input logic          i_b_valid,
+    input axi_id_t       i_b_id,
+    input logic    [1:0] i_b_resp,
 
-  // WDB READ PORT
-  input  wdb_idx_t                         i_wdb_rd_idx,
-  output logic [LINE_DATA_W-1:0]           o_wdb_rd_data,
-  output logic [LINE_BYTES-1:0]            o_wdb_rd_mask,
-  input  logic                             i_wdb_release_valid,
-  input  wdb_idx_t                         i_wdb_release_idx,
+    // WDB READ PORT
+    input  wdb_idx_t                   i_wdb_rd_idx,
+    output logic     [LINE_DATA_W-1:0] o_wdb_rd_data,
+    output logic     [ LINE_BYTES-1:0] o_wdb_rd_mask,
+    input  logic                       i_wdb_release_valid,
+    input  wdb_idx_t                   i_wdb_release_idx,
 
-  // MAINTENANCE STEPS
-  input  logic                             i_maint_valid,
-  input  maint_req_t                       i_maint,
-  output logic                             o_maint_accept
+    // MAINTENANCE STEPS
+    input  logic       i_maint_valid,
+    input  maint_req_t i_maint,
+    output logic       o_maint_accept
 );
+
+  typedef struct packed {
+    logic       error;
+    line_addr_t line;
+    axi_id_t    id;
+    burst_t     burst;
+  } queued_req_t;
+
+  localparam int unsigned BQ_COUNT_W = $clog2(BQ_DEPTH + 1);
+
+  // Only 32-byte beats in bursts of one or two that stay inside one line are served. A WRAP
+  // burst must start on a beat boundary and an INCR pair must start in the lower half.
+  function automatic queued_req_t check_request(input axi_id_t id, input logic [ADDR_W-1:0] addr,
+                                                input logic [LEN_W-1:0] len, input logic [2:0] size,
+                                                input logic [1:0] burst);
+    queued_req_t request;
+    logic        incr_ok;
+    logic        wrap_ok;
+    incr_ok                  = burst == BURST_INCR && (len == '0 || (len == LEN_W'(1) && !addr[5]));
+    wrap_ok                  = burst == BURST_WRAP && len == LEN_W'(1) && addr[4:0] == '0;
+    request.error            = !(size == AXI_SIZE_32B && (incr_ok || wrap_ok));
+    request.line             = addr[ADDR_W-1:OFFSET_W];
+    request.id               = id;
+    request.burst.first_beat = addr[5];
+    request.burst.two_beats  = len == LEN_W'(1);
+    request.burst.len        = len;
+    return request;
+  endfunction
+
+  // AR QUEUE
+  queued_req_t                           ar_request;
+  queued_req_t                           ar_head;
+  logic                                  ar_empty;
+  logic                                  ar_valid;
+  logic                                  ar_full;
+  logic                                  ar_pop;
+  logic                                  ar_push;
+  pass_t                                 ar_pass;
+  logic        [$clog2(ARQ_DEPTH+1)-1:0] ar_count;
+
+  assign ar_request  = check_request(i_s_arid, i_s_araddr, i_s_arlen, i_s_arsize, i_s_arburst);
+  assign o_s_arready = i_rst_n && i_init_done && !ar_full;
+  assign ar_push     = i_s_arvalid && o_s_arready;
+  assign ar_valid    = !ar_empty;
+
+  cml_fifo #(
+      .WIDTH($bits(queued_req_t)),
+      .DEPTH(ARQ_DEPTH)
+  ) u_ar_queue (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (ar_push),
+      .i_data (ar_request),
+      .i_pop  (ar_pop),
+      .o_data (ar_head),
+      .o_empty(ar_empty),
+      .o_full (ar_full),
+      .o_count(ar_count)
+  );
+
+  always_comb begin
+    ar_pass       = '0;
+    ar_pass.kind  = ar_head.error ? PASS_READ_ERR : PASS_READ;
+    ar_pass.line  = ar_head.line;
+    ar_pass.id    = ar_head.id;
+    ar_pass.burst = ar_head.burst;
+  end
+
+  // AW QUEUE
+  queued_req_t                           aw_request;
+  queued_req_t                           aw_head;
+  logic                                  aw_empty;
+  logic                                  aw_full;
+  logic                                  aw_pop;
+  logic                                  aw_push;
+  logic                                  aw_valid;
+  pass_t                                 aw_pass;
+  logic        [$clog2(AWQ_DEPTH+1)-1:0] aw_count;
+
+  assign aw_request  = check_request(i_s_awid, i_s_awaddr, i_s_awlen, i_s_awsize, i_s_awburst);
+  assign o_s_awready = i_rst_n && i_init_done && !aw_full;
+  assign aw_push     = i_s_awvalid && o_s_awready;
+
+  cml_fifo #(
+      .WIDTH($bits(queued_req_t)),
+      .DEPTH(AWQ_DEPTH)
+  ) u_aw_queue (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (aw_push),
+      .i_data (aw_request),
+      .i_pop  (aw_pop),
+      .o_data (aw_head),
+      .o_empty(aw_empty),
+      .o_full (aw_full),
+      .o_count(aw_count)
+  );
+
+  // WRITE DATA BUFFER
+  logic     wdb_head_valid;
+  wdb_idx_t wdb_head_idx;
+  logic     wdb_head_full_line;
+
+  cml_req_wdb u_wdb (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_init_done      (i_init_done),
+      .i_s_wvalid       (i_s_wvalid),
+      .o_s_wready       (o_s_wready),
+      .i_s_wdata        (i_s_wdata),
+      .i_s_wstrb        (i_s_wstrb),
+      .i_s_wlast        (i_s_wlast),
+      .o_head_valid     (wdb_head_valid),
+      .o_head_idx       (wdb_head_idx),
+      .o_head_full_line (wdb_head_full_line),
+      .i_head_pop       (aw_pop),
+      .i_head_first_beat(aw_head.burst.first_beat),
+      .i_head_discard   (aw_head.error),
+      .i_rd_idx         (i_wdb_rd_idx),
+      .o_rd_data        (o_wdb_rd_data),
+      .o_rd_mask        (o_wdb_rd_mask),
+      .i_release_valid  (i_wdb_release_valid),
+      .i_release_idx    (i_wdb_release_idx)
+  );
+
+  // A write is offered once its AW and the whole of its W burst are in.
+  assign aw_valid = !aw_empty && wdb_head_valid;
+
+  always_comb begin
+    aw_pass           = '0;
+    aw_pass.kind      = aw_head.error ? PASS_WRITE_ERR : PASS_WRITE;
+    aw_pass.line      = aw_head.line;
+    aw_pass.id        = aw_head.id;
+    aw_pass.burst     = aw_head.burst;
+    aw_pass.wdb       = wdb_head_idx;
+    aw_pass.full_line = wdb_head_full_line && !aw_head.error;
+  end
+
+  // B QUEUE
+  logic                  b_empty;
+  logic                  b_full;
+  logic                  b_pop;
+  logic                  write_issue;
+  logic                  b_credit;
+  logic [BQ_COUNT_W-1:0] b_count;
+  logic [BQ_COUNT_W-1:0] b_reserved_r;  // issued writes whose B has not left the port
+
+  cml_fifo #(
+      .WIDTH(ID_W + 2),
+      .DEPTH(BQ_DEPTH)
+  ) u_b_queue (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (i_b_valid),
+      .i_data ({i_b_id, i_b_resp}),
+      .i_pop  (b_pop),
+      .o_data ({o_s_bid, o_s_bresp}),
+      .o_empty(b_empty),
+      .o_full (b_full),
+      .o_count(b_count)
+  );
+
+  assign o_s_bvalid  = i_rst_n && !b_empty;
+  assign b_pop       = o_s_bvalid && i_s_bready;
+  assign write_issue = o_pass_valid && o_pass.kind inside {PASS_WRITE, PASS_WRITE_ERR};
+  assign b_credit    = 32'(b_reserved_r) < BQ_DEPTH;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) b_reserved_r <= '0;
+    else b_reserved_r <= b_reserved_r + BQ_COUNT_W'(write_issue) - BQ_COUNT_W'(b_pop);
+  end
+
+  // ISSUE STAGE
+  cml_req_issue u_issue (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_ar_valid        (ar_valid),
+      .i_ar_pass         (ar_pass),
+      .o_ar_pop          (ar_pop),
+      .i_aw_valid        (aw_valid),
+      .i_aw_pass         (aw_pass),
+      .o_aw_pop          (aw_pop),
+      .i_maint_valid     (i_maint_valid),
+      .i_maint           (i_maint),
+      .o_maint_accept    (o_maint_accept),
+      .i_slot_free       (i_slot_free),
+      .o_pass_valid      (o_pass_valid),
+      .o_pass            (o_pass),
+      .i_busy_valid      (i_busy_valid),
+      .i_busy_set        (i_busy_set),
+      .i_stream_valid    (i_stream_valid),
+      .i_stream_set      (i_stream_set),
+      .o_mshr_check_line (o_mshr_check_line),
+      .i_mshr_merge_full (i_mshr_merge_full),
+      .i_mshr_set_full   (i_mshr_set_full),
+      .i_rd_miss_valid   (i_rd_miss_valid),
+      .i_rd_miss_id      (i_rd_miss_id),
+      .i_id_release_valid(i_id_release_valid),
+      .i_id_release_id   (i_id_release_id),
+      .i_mshr_free       (i_mshr_free),
+      .i_wbq_free        (i_wbq_free),
+      .i_opq_free        (i_opq_free),
+      .i_b_credit        (b_credit)
+  );
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_no_ready_in_init :
+  assert property (@(posedge i_clk) o_s_arready || o_s_awready |-> i_rst_n && i_init_done);
+  a_ar_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_s_arvalid && !o_s_arready |=> i_s_arvalid
+      && $stable(
+      {i_s_arid, i_s_araddr, i_s_arlen, i_s_arsize, i_s_arburst}
+  ));
+  a_aw_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_s_awvalid && !o_s_awready |=> i_s_awvalid
+      && $stable(
+      {i_s_awid, i_s_awaddr, i_s_awlen, i_s_awsize, i_s_awburst}
+  ));
+  a_b_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_s_bvalid && !i_s_bready |=> o_s_bvalid && $stable(
+      {o_s_bid, o_s_bresp}
+  ));
+  a_pass_slot_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pass_valid |-> i_slot_free);
+  a_b_queue_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_b_valid |-> !b_full || b_pop);
+  a_b_reserved :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    32'(b_reserved_r) <= BQ_DEPTH && b_count <= b_reserved_r);
+  a_b_for_issued_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_b_valid |-> b_reserved_r > b_count);
+  a_queue_counts :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    32'(ar_count) <= ARQ_DEPTH && 32'(aw_count) <= AWQ_DEPTH);
+`endif
 
 endmodule
