@@ -2,84 +2,720 @@
 module cml_mshr
   import cml_pkg::*;
 (
-  input  logic                             i_clk,
-  input  logic                             i_rst_n,
+    input logic i_clk,
+    input logic i_rst_n,
 
-  // ISSUE CHECK
-  input  line_addr_t                       i_check_line,
-  output logic                             o_check_merge_full,
-  output logic                             o_check_set_full,
-  output logic [MSHR_W:0]                  o_free_count,
+    // ISSUE CHECK
+    input  line_addr_t            i_check_line,
+    output logic                  o_check_merge_full,
+    output logic                  o_check_set_full,
+    output logic       [MSHR_W:0] o_free_count,
 
-  // LOOKUP AT T1
-  input  line_addr_t                       i_cam_line,
-  output logic                             o_cam_hit,
-  output mshr_idx_t                        o_cam_idx,
-  output way_t                             o_cam_way,
-  output logic [WAYS-1:0]                  o_resv_mask,
+    // LOOKUP AT T1
+    input  line_addr_t            i_cam_line,
+    output logic                  o_cam_hit,
+    output mshr_idx_t             o_cam_idx,
+    output way_t                  o_cam_way,
+    output logic       [WAYS-1:0] o_resv_mask,
 
-  // ALLOCATE AND ATTACH AT W
-  output mshr_idx_t                        o_alloc_idx,
-  input  logic                             i_alloc_valid,
-  input  mshr_alloc_t                      i_alloc,
-  input  logic                             i_attach_valid,
-  input  mshr_idx_t                        i_attach_idx,
-  input  mshr_req_t                        i_attach_req,
+    // ALLOCATE AND ATTACH AT W
+    output mshr_idx_t   o_alloc_idx,
+    input  logic        i_alloc_valid,
+    input  mshr_alloc_t i_alloc,
+    input  logic        i_attach_valid,
+    input  mshr_idx_t   i_attach_idx,
+    input  mshr_req_t   i_attach_req,
 
-  // PASSES IN FLIGHT AND OP QUEUE SPACE
-  input  logic [BUSY_SLOTS-1:0]            i_busy_valid,
-  input  set_t [BUSY_SLOTS-1:0]            i_busy_set,
-  input  logic [OPQ_W:0]                   i_opq_free,
+    // PASSES IN FLIGHT AND OP QUEUE SPACE
+    input logic [BUSY_SLOTS-1:0] i_busy_valid,
+    input set_t [BUSY_SLOTS-1:0] i_busy_set,
+    input logic [       OPQ_W:0] i_opq_free,
 
-  // COMPLETION
-  output logic                             o_stream_valid,
-  output set_t                             o_stream_set,
-  output logic                             o_op_valid,
-  output data_op_t                         o_op,
-  output logic                             o_id_release_valid,
-  output axi_id_t                          o_id_release_id,
+    // COMPLETION
+    output logic     o_stream_valid,
+    output set_t     o_stream_set,
+    output logic     o_op_valid,
+    output data_op_t o_op,
+    output logic     o_id_release_valid,
+    output axi_id_t  o_id_release_id,
 
-  // VICTIM OP RETIRE
-  input  logic                             i_vop_retire_valid,
-  input  mshr_idx_t                        i_vop_retire_idx,
+    // VICTIM OP RETIRE
+    input logic      i_vop_retire_valid,
+    input mshr_idx_t i_vop_retire_idx,
 
-  // FILL BEAT WRITES
-  output logic                             o_fill_valid,
-  output fill_beat_t                       o_fill,
-  input  logic                             i_fill_ready,
+    // FILL BEAT WRITES
+    output logic       o_fill_valid,
+    output fill_beat_t o_fill,
+    input  logic       i_fill_ready,
+
+    // WBQ FORWARD
+    input  logic         [WBQ_ENTRIES-1:0] i_wbq_landed,
+    output logic                           o_fwd_valid,
+    output wbq_idx_t                       o_fwd_idx,
+    output logic                           o_fwd_beat,
+    input  logic                           i_fwd_ready,
+    input  logic                           i_fwd_rvalid,
+    input  logic         [     BEAT_W-1:0] i_fwd_rdata,
+    input  beat_poison_t                   i_fwd_rpoison,
+    output logic                           o_unpin_valid,
+    output wbq_idx_t                       o_unpin_idx,
+
+    // AXI4 MASTER AR
+    output logic              o_m_arvalid,
+    input  logic              i_m_arready,
+    output logic [M_ID_W-1:0] o_m_arid,
+    output logic [ADDR_W-1:0] o_m_araddr,
+    output logic [ LEN_W-1:0] o_m_arlen,
+    output logic [       2:0] o_m_arsize,
+    output logic [       1:0] o_m_arburst,
+
+    // AXI4 MASTER R
+    input  logic                          i_m_rvalid,
+    output logic                          o_m_rready,
+    input  logic         [    M_ID_W-1:0] i_m_rid,
+    input  logic         [AXI_DATA_W-1:0] i_m_rdata,
+    input  logic         [           1:0] i_m_rresp,
+    input  logic                          i_m_rlast,
+    input  beat_poison_t                  i_m_ruser,
+
+    // ERRORS
+    output err_event_t o_err
+);
+
+  // SIZES
+  localparam int unsigned COUNT_W = $clog2(MSHR_REQS + 1);
+  localparam int unsigned READ_INFO_W = ID_W + 2;  // ID, first beat, beat count
+  localparam int unsigned WRITE_INFO_W = WDB_W + 1;
+  localparam int unsigned INFO_W = (READ_INFO_W > WRITE_INFO_W) ? READ_INFO_W : WRITE_INFO_W;
+  localparam int unsigned WAIT_W = INFO_W + 1;
+  localparam int unsigned BUSY_W = $clog2(BUSY_SLOTS + 1);
+  localparam int unsigned HELD_W = MSHR_W + 1 + WORDS_PER_BEAT + 2 + BEAT_W;
+  localparam logic [LEN_W-1:0] FILL_LEN = LEN_W'(BEATS - 1);
+
+  // Forward engine states
+  localparam logic [1:0] FWD_IDLE = 2'd0;
+  localparam logic [1:0] FWD_BEAT0 = 2'd1;
+  localparam logic [1:0] FWD_BEAT1 = 2'd2;
+  localparam logic [1:0] FWD_LAST = 2'd3;
+
+  // A waiting request is stored in WAIT_W bits: reads keep their ID, first beat and beat count,
+  // writes their WDB entry and full-line flag. A read that reaches an MSHR is a supported one, so
+  // its AxLEN is 0 or 1 and is rebuilt from the beat count. Unused fields come back as zero.
+  function automatic logic [WAIT_W-1:0] pack_request(input mshr_req_t request);
+    logic [WAIT_W-1:0] stored;
+    stored = '0;
+    stored[WAIT_W-1] = request.is_write;
+    if (request.is_write) stored[WRITE_INFO_W-1:0] = {request.wdb, request.full_line};
+    else stored[READ_INFO_W-1:0] = {request.id, request.burst.first_beat, request.burst.two_beats};
+    return stored;
+  endfunction
+
+  function automatic mshr_req_t unpack_request(input logic [WAIT_W-1:0] stored);
+    mshr_req_t request;
+    request = '0;
+    request.is_write = stored[WAIT_W-1];
+    if (request.is_write) {request.wdb, request.full_line} = stored[WRITE_INFO_W-1:0];
+    else begin
+      {request.id, request.burst.first_beat, request.burst.two_beats} = stored[READ_INFO_W-1:0];
+      request.burst.len = LEN_W'(request.burst.two_beats);
+    end
+    return request;
+  endfunction
+
+  function automatic mshr_idx_t lowest_index(input logic [MSHRS-1:0] vector);
+    mshr_idx_t index;
+    index = '0;
+    for (int i = MSHRS - 1; i >= 0; i--) begin
+      if (vector[i]) index = mshr_idx_t'(i);
+    end
+    return index;
+  endfunction
+
+  // First requester above the last grant, wrapping round.
+  function automatic mshr_idx_t round_robin(input logic [MSHRS-1:0] request, input mshr_idx_t last);
+    logic [MSHRS-1:0] above;
+    above = request & ({MSHRS{1'b1}} << ({1'b0, last} + 1'b1));
+    return (above != '0) ? lowest_index(above) : lowest_index(request);
+  endfunction
+
+  // ENTRY STATE
+  logic [MSHRS-1:0] valid_r;
+  logic [MSHRS-1:0] valid_nxt;
+  logic [MSHRS-1:0] vop_done_r;  // victim op of the allocation has retired
+  logic [MSHRS-1:0] vop_done_nxt;
+  logic [MSHRS-1:0] beat_written_r[BEATS];
+  logic [MSHRS-1:0] beat_written_nxt[BEATS];
+  logic [MSHRS-1:0] fwd_taken_r;  // WBQ forward started
+  logic [MSHRS-1:0] fwd_taken_nxt;
+  line_addr_t line_r[MSHRS];
+  way_t way_r[MSHRS];
+  logic [MSHRS-1:0] from_wbq_r;
+  wbq_idx_t wbq_r[MSHRS];
+  logic [COUNT_W-1:0] count_r[MSHRS];
+  logic [WAIT_W-1:0] wait_list_r[MSHRS][MSHR_REQS];
+  logic [MSHR_W:0] free_count_r;
+  logic [MSHR_W:0] free_count_nxt;
+
+  // COMPLETION STATE
+  logic stream_valid_r;
+  logic stream_valid_nxt;
+  mshr_idx_t stream_idx_r;
+  mshr_idx_t stream_idx_nxt;
+  set_t stream_set_r;
+  set_t stream_set_nxt;
+  logic [COUNT_W-1:0] stream_pos_r;
+  logic [COUNT_W-1:0] stream_pos_nxt;
+  mshr_idx_t stream_last_r;
+  mshr_idx_t stream_last_nxt;
+  logic [MSHRS-1:0] stream_ready;
+  logic stream_pick;
+  mshr_idx_t stream_pick_idx;
+  logic busy_match;
+  logic [BUSY_W-1:0] busy_count;
+  logic opq_space;
+  mshr_req_t stream_req;
+
+  // EVENTS OF THIS CYCLE
+  mshr_idx_t alloc_idx;
+  logic alloc_from_memory;
+  logic fill_fire;
+  mshr_idx_t fill_entry;
+  logic fill_beat;
+  logic fwd_pick;
+  mshr_idx_t fwd_pick_idx;
+  logic push;
+  logic last_push;
+
+  // LINE AND SET COMPARES
+  logic [MSHRS-1:0] cam_set_match;
+  logic [MSHRS-1:0] cam_line_match;
+  logic [MSHRS-1:0] check_set_match;
+  logic [MSHRS-1:0] check_line_match;
+  logic [MSHRS-1:0] list_full;
+  logic [WAYS-1:0] cam_way_mask;
+  logic [WAYS-1:0] check_way_mask;
+  way_t cam_way;
+
+  always_comb begin
+    cam_way_mask   = '0;
+    check_way_mask = '0;
+    cam_way        = '0;
+    for (int e = 0; e < MSHRS; e++) begin
+      cam_set_match[e]    = valid_r[e] && (line_set(line_r[e]) == line_set(i_cam_line));
+      cam_line_match[e]   = valid_r[e] && (line_r[e] == i_cam_line);
+      check_set_match[e]  = valid_r[e] && (line_set(line_r[e]) == line_set(i_check_line));
+      check_line_match[e] = valid_r[e] && (line_r[e] == i_check_line);
+      list_full[e]        = (count_r[e] == COUNT_W'(MSHR_REQS));
+      cam_way_mask        = cam_way_mask | ({WAYS{cam_set_match[e]}} & (WAYS'(1) << way_r[e]));
+      check_way_mask      = check_way_mask | ({WAYS{check_set_match[e]}} & (WAYS'(1) << way_r[e]));
+      cam_way             = cam_way | ({WAY_W{cam_line_match[e]}} & way_r[e]);
+    end
+  end
+
+  assign o_cam_hit          = |cam_line_match;
+  assign o_cam_idx          = lowest_index(cam_line_match);
+  assign o_cam_way          = cam_way;
+  assign o_resv_mask        = cam_way_mask;
+  assign o_check_merge_full = |(check_line_match & list_full);
+  assign o_check_set_full   = &check_way_mask;
+
+  // ALLOCATE
+  assign alloc_idx          = lowest_index(~valid_r);
+  assign o_alloc_idx        = alloc_idx;
+  assign o_free_count       = free_count_r;
+  assign alloc_from_memory  = i_alloc_valid && !i_alloc.from_wbq;
+
+  always_ff @(posedge i_clk) begin
+    if (i_alloc_valid) begin
+      line_r[alloc_idx]         <= i_alloc.line;
+      way_r[alloc_idx]          <= i_alloc.way;
+      from_wbq_r[alloc_idx]     <= i_alloc.from_wbq;
+      wbq_r[alloc_idx]          <= i_alloc.wbq;
+      count_r[alloc_idx]        <= COUNT_W'(1);
+      wait_list_r[alloc_idx][0] <= pack_request(i_alloc.req);
+    end
+    if (i_attach_valid) begin
+      count_r[i_attach_idx] <= count_r[i_attach_idx] + 1'b1;
+      wait_list_r[i_attach_idx][count_r[i_attach_idx]] <= pack_request(i_attach_req);
+    end
+  end
+
+  // ENTRY CONTROL
+  always_comb begin
+    valid_nxt        = valid_r;
+    vop_done_nxt     = vop_done_r;
+    beat_written_nxt = beat_written_r;
+    fwd_taken_nxt    = fwd_taken_r;
+    free_count_nxt   = free_count_r;
+
+    if (i_alloc_valid) begin
+      valid_nxt[alloc_idx]           = 1'b1;
+      vop_done_nxt[alloc_idx]        = 1'b0;
+      beat_written_nxt[0][alloc_idx] = 1'b0;
+      beat_written_nxt[1][alloc_idx] = 1'b0;
+      fwd_taken_nxt[alloc_idx]       = 1'b0;
+      free_count_nxt                 = free_count_nxt - 1'b1;
+    end
+    if (i_vop_retire_valid) vop_done_nxt[i_vop_retire_idx] = 1'b1;
+    if (fill_fire) beat_written_nxt[fill_beat][fill_entry] = 1'b1;
+    if (fwd_pick) fwd_taken_nxt[fwd_pick_idx] = 1'b1;
+    if (last_push) begin
+      valid_nxt[stream_idx_r] = 1'b0;
+      free_count_nxt          = free_count_nxt + 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid_r           <= '0;
+      vop_done_r        <= '0;
+      beat_written_r[0] <= '0;
+      beat_written_r[1] <= '0;
+      fwd_taken_r       <= '0;
+      free_count_r      <= (MSHR_W + 1)'(MSHRS);
+    end else begin
+      valid_r        <= valid_nxt;
+      vop_done_r     <= vop_done_nxt;
+      beat_written_r <= beat_written_nxt;
+      fwd_taken_r    <= fwd_taken_nxt;
+      free_count_r   <= free_count_nxt;
+    end
+  end
+
+  // AR QUEUE
+  // An allocation goes straight to the AR register when the queue is empty, so the AR is
+  // valid in the cycle after W. The queue holds MSHR indices and can never overflow.
+  logic                             arq_push;
+  logic                             arq_pop;
+  mshr_idx_t                        arq_head;
+  logic                             arq_empty;
+  logic                             arq_full;
+  logic       [$clog2(MSHRS+1)-1:0] arq_count;
+  logic                             ar_load;
+  logic                             ar_valid_r;
+  logic                             ar_valid_nxt;
+  mshr_idx_t                        ar_id_r;
+  mshr_idx_t                        ar_id_nxt;
+  line_addr_t                       ar_line_r;
+  line_addr_t                       ar_line_nxt;
+
+  assign ar_load  = !ar_valid_r || i_m_arready;
+  assign arq_pop  = ar_load && !arq_empty;
+  assign arq_push = alloc_from_memory && !(ar_load && arq_empty);
+
+  cml_fifo #(
+      .WIDTH(MSHR_W),
+      .DEPTH(MSHRS)
+  ) u_ar_queue (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (arq_push),
+      .i_data (alloc_idx),
+      .i_pop  (arq_pop),
+      .o_data (arq_head),
+      .o_empty(arq_empty),
+      .o_full (arq_full),
+      .o_count(arq_count)
+  );
+
+  always_comb begin
+    ar_valid_nxt = ar_valid_r;
+    ar_id_nxt    = ar_id_r;
+    ar_line_nxt  = ar_line_r;
+    if (ar_load) begin
+      ar_valid_nxt = !arq_empty || alloc_from_memory;
+      if (!arq_empty) begin
+        ar_id_nxt   = arq_head;
+        ar_line_nxt = line_r[arq_head];
+      end else begin
+        ar_id_nxt   = alloc_idx;
+        ar_line_nxt = i_alloc.line;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) ar_valid_r <= 1'b0;
+    else ar_valid_r <= ar_valid_nxt;
+  end
+
+  always_ff @(posedge i_clk) begin
+    ar_id_r   <= ar_id_nxt;
+    ar_line_r <= ar_line_nxt;
+  end
+
+  assign o_m_arvalid = ar_valid_r;
+  assign o_m_arid    = M_ID_W'(ar_id_r);
+  assign o_m_araddr  = {ar_line_r, {OFFSET_W{1'b0}}};
+  assign o_m_arlen   = FILL_LEN;
+  assign o_m_arsize  = AXI_SIZE_32B;
+  assign o_m_arburst = BURST_INCR;
+
+  // FILL BEAT BUFFER
+  // R beats and WBQ forward data share one two-beat buffer, which drives the fill port. The
+  // head beat waits there for its victim op, so a late retire stalls every fill behind it.
+  logic                      out_of_reset_r;
+  logic         [       1:0] fwd_state_r;
+  logic         [       1:0] fwd_state_nxt;
+  mshr_idx_t                 fwd_entry_r;
+  mshr_idx_t                 fwd_entry_nxt;
+  wbq_idx_t                  fwd_wbq_r;
+  wbq_idx_t                  fwd_wbq_nxt;
+  logic                      fwd_rbeat_r;  // beat granted in the previous cycle
+  logic                      fwd_rbeat_nxt;
+  mshr_idx_t                 fwd_last_r;
+  mshr_idx_t                 fwd_last_nxt;
+  logic                      r_accept;
+  logic                      r_resp_error;
+  logic                      held_in_valid;
+  logic         [HELD_W-1:0] held_in;
+  logic                      held_ready;
+  logic                      held_valid;
+  logic         [HELD_W-1:0] held;
+  mshr_idx_t                 held_entry;
+  logic                      held_beat;
+  beat_poison_t              held_poison;
+  logic                      held_resp_error;
+  logic                      held_ruser_error;
+  logic         [BEAT_W-1:0] held_data;
+  logic                      held_may_write;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) out_of_reset_r <= 1'b0;
+    else out_of_reset_r <= 1'b1;
+  end
+
+  assign o_m_rready   = out_of_reset_r && held_ready && (fwd_state_r == FWD_IDLE);
+  assign r_accept     = i_m_rvalid && o_m_rready;
+  assign r_resp_error = (i_m_rresp != RESP_OKAY);
+
+  // A forward beat arrives only while R is stalled, so the two never meet.
+  always_comb begin
+    held_in_valid = r_accept || i_fwd_rvalid;
+    if (i_fwd_rvalid) begin
+      held_in = {fwd_entry_r, fwd_rbeat_r, i_fwd_rpoison, 1'b0, 1'b0, i_fwd_rdata};
+    end else begin
+      held_in = {
+        MSHR_W'(i_m_rid),
+        i_m_rlast,
+        i_m_ruser | {WORDS_PER_BEAT{r_resp_error}},
+        r_resp_error,
+        |i_m_ruser,
+        i_m_rdata
+      };
+    end
+  end
+
+  cml_skid #(
+      .WIDTH(HELD_W)
+  ) u_fill_buffer (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(held_in_valid),
+      .o_ready(held_ready),
+      .i_data (held_in),
+      .o_valid(held_valid),
+      .i_ready(held_may_write && i_fill_ready),
+      .o_data (held)
+  );
+
+  assign {held_entry, held_beat, held_poison, held_resp_error, held_ruser_error, held_data} = held;
+
+  assign held_may_write = vop_done_r[held_entry];
+  assign o_fill_valid = held_valid && held_may_write;
+  assign o_fill.set = line_set(line_r[held_entry]);
+  assign o_fill.way = way_r[held_entry];
+  assign o_fill.beat = held_beat;
+  assign o_fill.data = held_data;
+  assign o_fill.poison = held_poison;
+  assign fill_fire = o_fill_valid && i_fill_ready;
+  assign fill_entry = held_entry;
+  assign fill_beat = held_beat;
+
+  // FILL ERRORS
+  logic       err_valid_r;
+  err_kind_e  err_kind_r;
+  line_addr_t err_line_r;
+  way_t       err_way_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) err_valid_r <= 1'b0;
+    else err_valid_r <= fill_fire && (held_resp_error || held_ruser_error);
+  end
+
+  always_ff @(posedge i_clk) begin
+    err_kind_r <= held_resp_error ? ERR_FILL_RESP : ERR_FILL_POISON;
+    err_line_r <= line_r[held_entry];
+    err_way_r  <= way_r[held_entry];
+  end
+
+  always_comb begin
+    o_err       = '0;
+    o_err.valid = err_valid_r;
+    o_err.kind  = err_kind_r;
+    o_err.line  = err_line_r;
+    o_err.way   = err_way_r;
+  end
 
   // WBQ FORWARD
-  input  logic [WBQ_ENTRIES-1:0]           i_wbq_landed,
-  output logic                             o_fwd_valid,
-  output wbq_idx_t                         o_fwd_idx,
-  output logic                             o_fwd_beat,
-  input  logic                             i_fwd_ready,
-  input  logic                             i_fwd_rvalid,
-  input  logic [BEAT_W-1:0]                i_fwd_rdata,
-  input  beat_poison_t                     i_fwd_rpoison,
-  output logic                             o_unpin_valid,
-  output wbq_idx_t                         o_unpin_idx,
+  // One WBQ fill at a time. R is stalled from the cycle after the pick, and the first beat is
+  // requested only once the buffer is empty, so both returning beats have room.
+  logic     [MSHRS-1:0] fwd_eligible;
+  logic                 unpin_valid_r;
+  wbq_idx_t             unpin_idx_r;
 
-  // AXI4 MASTER AR
-  output logic                             o_m_arvalid,
-  input  logic                             i_m_arready,
-  output logic [M_ID_W-1:0]                o_m_arid,
-  output logic [ADDR_W-1:0]                o_m_araddr,
-  output logic [LEN_W-1:0]                 o_m_arlen,
-  output logic [2:0]                       o_m_arsize,
-  output logic [1:0]                       o_m_arburst,
+  always_comb begin
+    for (int e = 0; e < MSHRS; e++) begin
+      fwd_eligible[e] = valid_r[e] && from_wbq_r[e] && vop_done_r[e] && !fwd_taken_r[e] &&
+          i_wbq_landed[wbq_r[e]];
+    end
+  end
 
-  // AXI4 MASTER R
-  input  logic                             i_m_rvalid,
-  output logic                             o_m_rready,
-  input  logic [M_ID_W-1:0]                i_m_rid,
-  input  logic [AXI_DATA_W-1:0]            i_m_rdata,
-  input  logic [1:0]                       i_m_rresp,
-  input  logic                             i_m_rlast,
-  input  beat_poison_t                     i_m_ruser,
+  assign fwd_pick     = (fwd_state_r == FWD_IDLE) && (fwd_eligible != '0);
+  assign fwd_pick_idx = round_robin(fwd_eligible, fwd_last_r);
 
-  // ERRORS
-  output err_event_t                       o_err
-);
+  assign o_fwd_valid  = ((fwd_state_r == FWD_BEAT0) && !held_valid) || (fwd_state_r == FWD_BEAT1);
+  assign o_fwd_idx    = fwd_wbq_r;
+  assign o_fwd_beat   = (fwd_state_r == FWD_BEAT1);
+
+  always_comb begin
+    fwd_state_nxt = fwd_state_r;
+    fwd_entry_nxt = fwd_entry_r;
+    fwd_wbq_nxt   = fwd_wbq_r;
+    fwd_last_nxt  = fwd_last_r;
+    fwd_rbeat_nxt = o_fwd_beat;
+    unique case (fwd_state_r)
+      FWD_IDLE: begin
+        if (fwd_pick) begin
+          fwd_state_nxt = FWD_BEAT0;
+          fwd_entry_nxt = fwd_pick_idx;
+          fwd_wbq_nxt   = wbq_r[fwd_pick_idx];
+          fwd_last_nxt  = fwd_pick_idx;
+        end
+      end
+      FWD_BEAT0: if (o_fwd_valid && i_fwd_ready) fwd_state_nxt = FWD_BEAT1;
+      FWD_BEAT1: if (i_fwd_ready) fwd_state_nxt = FWD_LAST;
+      FWD_LAST:  if (i_fwd_rvalid) fwd_state_nxt = FWD_IDLE;
+      default:   fwd_state_nxt = FWD_IDLE;
+    endcase
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fwd_state_r   <= FWD_IDLE;
+      fwd_last_r    <= '0;
+      unpin_valid_r <= 1'b0;
+    end else begin
+      fwd_state_r   <= fwd_state_nxt;
+      fwd_last_r    <= fwd_last_nxt;
+      unpin_valid_r <= (fwd_state_r == FWD_LAST) && i_fwd_rvalid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    fwd_entry_r <= fwd_entry_nxt;
+    fwd_wbq_r   <= fwd_wbq_nxt;
+    fwd_rbeat_r <= fwd_rbeat_nxt;
+    unpin_idx_r <= fwd_wbq_r;
+  end
+
+  assign o_unpin_valid = unpin_valid_r;
+  assign o_unpin_idx   = unpin_idx_r;
+
+  // COMPLETION
+  // The set is claimed one cycle before the first push can go, so a pass that issued in the
+  // claim cycle shows up in i_busy_set before the list is read.
+
+  always_comb begin
+    busy_match = 1'b0;
+    busy_count = '0;
+    for (int k = 0; k < BUSY_SLOTS; k++) begin
+      busy_match = busy_match || (i_busy_valid[k] && (i_busy_set[k] == stream_set_r));
+      busy_count = busy_count + BUSY_W'(i_busy_valid[k]);
+    end
+  end
+
+  assign opq_space = (i_opq_free >= (OPQ_W + 1)'({busy_count, 1'b1}));
+
+  always_comb begin
+    for (int e = 0; e < MSHRS; e++) begin
+      stream_ready[e] = valid_r[e] && beat_written_r[0][e] && beat_written_r[1][e] &&
+          !(stream_valid_r && (stream_idx_r == mshr_idx_t'(e)));
+    end
+  end
+
+  assign stream_req      = unpack_request(wait_list_r[stream_idx_r][stream_pos_r]);
+  assign push            = stream_valid_r && !busy_match && opq_space;
+  assign last_push       = push && (stream_pos_r + 1'b1 == count_r[stream_idx_r]);
+  assign stream_pick     = (stream_ready != '0) && (!stream_valid_r || last_push);
+  assign stream_pick_idx = round_robin(stream_ready, stream_last_r);
+
+  always_comb begin
+    stream_valid_nxt = stream_valid_r;
+    stream_idx_nxt   = stream_idx_r;
+    stream_set_nxt   = stream_set_r;
+    stream_pos_nxt   = stream_pos_r;
+    stream_last_nxt  = stream_last_r;
+    if (stream_pick) begin
+      stream_valid_nxt = 1'b1;
+      stream_idx_nxt   = stream_pick_idx;
+      stream_set_nxt   = line_set(line_r[stream_pick_idx]);
+      stream_pos_nxt   = '0;
+      stream_last_nxt  = stream_pick_idx;
+    end else if (last_push) begin
+      stream_valid_nxt = 1'b0;
+    end else if (push) begin
+      stream_pos_nxt = stream_pos_r + 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stream_valid_r <= 1'b0;
+      stream_last_r  <= '0;
+    end else begin
+      stream_valid_r <= stream_valid_nxt;
+      stream_last_r  <= stream_last_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    stream_idx_r <= stream_idx_nxt;
+    stream_set_r <= stream_set_nxt;
+    stream_pos_r <= stream_pos_nxt;
+  end
+
+  assign o_stream_valid = stream_valid_r;
+  assign o_stream_set   = stream_set_r;
+
+  always_comb begin
+    o_op       = '0;
+    o_op.kind  = !stream_req.is_write ? OP_READ : (stream_req.full_line ? OP_WRITE : OP_RMW);
+    o_op.set   = stream_set_r;
+    o_op.way   = way_r[stream_idx_r];
+    o_op.id    = stream_req.id;
+    o_op.burst = stream_req.burst;
+    o_op.wdb   = stream_req.wdb;
+  end
+
+  assign o_op_valid         = push;
+  assign o_id_release_valid = push && !stream_req.is_write;
+  assign o_id_release_id    = stream_req.id;
+
+  // Queue status is not needed beyond the push and pop handshakes.
+  logic unused_queue_status;
+  assign unused_queue_status = ^{arq_full, arq_count};
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  logic [MSHRS-1:0] alloc_line_match;
+  logic [MSHRS-1:0] alloc_way_match;
+  logic [MSHRS-1:0] unpinned_r;
+  logic             op_set_busy;
+
+  always_comb begin
+    op_set_busy = 1'b0;
+    for (int k = 0; k < BUSY_SLOTS; k++) begin
+      op_set_busy = op_set_busy || (i_busy_valid[k] && (i_busy_set[k] == o_op.set));
+    end
+    for (int e = 0; e < MSHRS; e++) begin
+      alloc_line_match[e] = valid_r[e] && (line_r[e] == i_alloc.line);
+      alloc_way_match[e] = valid_r[e] && (line_set(line_r[e]) == line_set(i_alloc.line)) &&
+          (way_r[e] == i_alloc.way);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) unpinned_r <= '0;
+    else begin
+      if (i_alloc_valid) unpinned_r[alloc_idx] <= 1'b0;
+      if (o_unpin_valid) unpinned_r[fwd_entry_r] <= 1'b1;
+    end
+  end
+
+  a_cam_one_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(cam_line_match));
+  a_check_one_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(check_line_match));
+  a_alloc_new_line :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_alloc_valid |-> alloc_line_match == '0);
+  a_alloc_free_way :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc_valid |-> alloc_way_match == '0);
+  a_alloc_not_full :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc_valid |-> free_count_r != '0);
+  a_alloc_read_len :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_alloc_valid && !i_alloc.req.is_write |->
+      i_alloc.req.burst.len == LEN_W'(i_alloc.req.burst.two_beats));
+  a_attach_read_len :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_attach_valid && !i_attach_req.is_write |->
+      i_attach_req.burst.len == LEN_W'(i_attach_req.burst.two_beats));
+  a_alloc_or_attach :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_alloc_valid && i_attach_valid));
+  a_attach_live_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_attach_valid |-> valid_r[i_attach_idx] && !list_full[i_attach_idx]);
+  a_attach_before_stream :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_attach_valid && stream_valid_r && (i_attach_idx == stream_idx_r) |-> busy_match);
+  a_free_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    free_count_r == (MSHR_W + 1)'(MSHRS - $countones(
+      valid_r
+  )));
+  a_ar_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_m_arvalid && !i_m_arready |=> o_m_arvalid && $stable(
+      {o_m_arid, o_m_araddr}
+  ));
+  a_r_known_fill :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    r_accept |-> valid_r[i_m_rid] && !from_wbq_r[i_m_rid] &&
+      !beat_written_r[i_m_rlast][i_m_rid]);
+  a_vop_retire_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_vop_retire_valid |-> valid_r[i_vop_retire_idx] && !vop_done_r[i_vop_retire_idx]);
+  a_fill_after_vop :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_fill_valid |-> valid_r[fill_entry] && vop_done_r[fill_entry] &&
+      !beat_written_r[fill_beat][fill_entry]);
+  a_fill_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_fill_valid && !i_fill_ready |=> o_fill_valid && $stable(
+      o_fill
+  ));
+  a_fwd_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_fwd_valid && !i_fwd_ready |=> o_fwd_valid && $stable(
+      {o_fwd_idx, o_fwd_beat}
+  ));
+  a_fwd_data_after_grant :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_fwd_rvalid |-> $past(
+      o_fwd_valid && i_fwd_ready
+  ));
+  a_fwd_no_r_clash :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_fwd_rvalid && r_accept));
+  a_fill_buffer_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) held_in_valid |-> held_ready);
+  a_unpin_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_unpin_valid |-> !unpinned_r[fwd_entry_r] && valid_r[fwd_entry_r]);
+  a_unpin_before_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    last_push && from_wbq_r[stream_idx_r] |-> unpinned_r[stream_idx_r]);
+  a_stream_no_busy_set :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_op_valid |-> !op_set_busy);
+  a_stream_filled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    stream_valid_r |-> valid_r[stream_idx_r] && beat_written_r[0][stream_idx_r] &&
+      beat_written_r[1][stream_idx_r]);
+  a_stream_set :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    stream_valid_r |-> stream_set_r == line_set(
+      line_r[stream_idx_r]
+  ));
+`endif
 
 endmodule
