@@ -2,39 +2,233 @@
 module cml_csr
   import cml_pkg::*;
 (
-  input  logic                             i_clk,
-  input  logic                             i_rst_n,
-  input  logic                             i_init_done,
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_init_done,
 
-  // APB
-  input  logic                             i_psel,
-  input  logic                             i_penable,
-  input  logic                             i_pwrite,
-  input  logic [APB_ADDR_W-1:0]            i_paddr,
-  input  logic [APB_DATA_W-1:0]            i_pwdata,
-  output logic [APB_DATA_W-1:0]            o_prdata,
-  output logic                             o_pready,
-  output logic                             o_pslverr,
+    // APB
+    input  logic                  i_psel,
+    input  logic                  i_penable,
+    input  logic                  i_pwrite,
+    input  logic [APB_ADDR_W-1:0] i_paddr,
+    input  logic [APB_DATA_W-1:0] i_pwdata,
+    output logic [APB_DATA_W-1:0] o_prdata,
+    output logic                  o_pready,
+    output logic                  o_pslverr,
 
-  // CONFIGURATION
-  output logic                             o_search_disable,
-  output hash_mask_t [BANK_W-1:0]          o_hash_mask,
-  output logic [SWEEP_W-1:0]               o_sweep_interval,
+    // CONFIGURATION
+    output logic                     o_search_disable,
+    output hash_mask_t [ BANK_W-1:0] o_hash_mask,
+    output logic       [SWEEP_W-1:0] o_sweep_interval,
 
-  // MAINTENANCE
-  output logic                             o_maint_valid,
-  output maint_req_t                       o_maint,
-  input  logic                             i_maint_accept,
-  input  logic                             i_maint_done_valid,
-  input  maint_result_t                    i_maint_result,
-  input  logic [WBQ_ENTRIES-1:0]           i_wbq_occupied,
-  input  logic                             i_wbq_b_done_valid,
-  input  wbq_idx_t                         i_wbq_b_done_idx,
-  input  logic                             i_wbq_b_done_err,
+    // MAINTENANCE
+    output logic                            o_maint_valid,
+    output maint_req_t                      o_maint,
+    input  logic                            i_maint_accept,
+    input  logic                            i_maint_done_valid,
+    input  maint_result_t                   i_maint_result,
+    input  logic          [WBQ_ENTRIES-1:0] i_wbq_occupied,
+    input  logic                            i_wbq_b_done_valid,
+    input  wbq_idx_t                        i_wbq_b_done_idx,
+    input  logic                            i_wbq_b_done_err,
 
-  // ERRORS AND INTERRUPT
-  input  err_event_t [ERR_SOURCES-1:0]     i_err,
-  output logic                             o_irq
+    // ERRORS AND INTERRUPT
+    input  err_event_t [ERR_SOURCES-1:0] i_err,
+    output logic                         o_irq
 );
+
+  // REGISTER OFFSETS
+  localparam logic [APB_ADDR_W-1:0] ADDR_ID = 12'h000;
+  localparam logic [APB_ADDR_W-1:0] ADDR_CTRL = 12'h004;
+  localparam logic [APB_ADDR_W-1:0] ADDR_SWEEP = 12'h008;
+  localparam logic [APB_ADDR_W-1:0] ADDR_SETWAY_CTRL = 12'h010;
+  localparam logic [APB_ADDR_W-1:0] ADDR_SETWAY_STATUS = 12'h014;
+  localparam logic [APB_ADDR_W-1:0] ADDR_CLEANALL_CTRL = 12'h018;
+  localparam logic [APB_ADDR_W-1:0] ADDR_CLEANALL_STATUS = 12'h01C;
+  localparam logic [APB_ADDR_W-1:0] ADDR_IRQ_STATUS = 12'h020;
+  localparam logic [APB_ADDR_W-1:0] ADDR_IRQ_ENABLE = 12'h024;
+  localparam logic [APB_ADDR_W-1:0] ADDR_ERR_INFO = 12'h030;
+  localparam logic [APB_ADDR_W-1:0] ADDR_ERR_LINE_LO = 12'h034;
+  localparam logic [APB_ADDR_W-1:0] ADDR_ERR_LINE_HI = 12'h038;
+  localparam logic [APB_ADDR_W-1:0] ADDR_ERR_COUNT = 12'h03C;
+  localparam logic [APB_ADDR_W-1:0] ADDR_HASH_FIRST = 12'h040;
+  localparam logic [APB_ADDR_W-1:0] ADDR_HASH_LAST = 12'h07C;
+
+  localparam logic [15:0] ID_PART = 16'h4C4C;
+  localparam logic [3:0] ID_MAJOR = 4'd1;
+  localparam logic [3:0] ID_MINOR = 4'd0;
+  localparam int unsigned COUNT_W = 16;
+  localparam int unsigned IRQ_W = 4;
+  localparam int unsigned IRQ_CE = 0;
+  localparam int unsigned IRQ_UE = 1;
+
+  // STATE
+  logic                     search_disable_r;
+  logic       [SWEEP_W-1:0] sweep_interval_r;
+  hash_mask_t [ BANK_W-1:0] hash_mask_r;
+  logic       [  IRQ_W-1:0] irq_status_r;
+  logic       [  IRQ_W-1:0] irq_enable_r;
+  logic                     log_valid_r;
+  logic                     log_overflow_r;
+  err_kind_e                log_kind_r;
+  way_t                     log_way_r;
+  line_addr_t               log_line_r;
+  logic       [COUNT_W-1:0] ce_count_r;
+  logic       [COUNT_W-1:0] ue_count_r;
+  logic                     irq_r;
+
+  // APB DECODE
+  logic                     access;
+  logic                     write;
+  logic                     mapped;
+  logic                     hash_access;
+  logic       [        2:0] hash_index;
+  logic                     hash_high;
+
+  assign access      = i_psel && i_penable && i_init_done;
+  assign write       = access && i_pwrite;
+  assign hash_access = (i_paddr >= ADDR_HASH_FIRST) && (i_paddr <= ADDR_HASH_LAST);
+  assign hash_index  = i_paddr[5:3];
+  assign hash_high   = i_paddr[2];
+
+  always_comb begin
+    mapped   = 1'b1;
+    o_prdata = '0;
+    unique case (i_paddr)
+      ADDR_ID: o_prdata = {ID_PART, ID_MAJOR, ID_MINOR, 3'b000, 5'(SET_W)};
+      ADDR_CTRL: o_prdata = {31'b0, search_disable_r};
+      ADDR_SWEEP: o_prdata = {{(APB_DATA_W - SWEEP_W) {1'b0}}, sweep_interval_r};
+      ADDR_SETWAY_CTRL, ADDR_SETWAY_STATUS, ADDR_CLEANALL_CTRL, ADDR_CLEANALL_STATUS: o_prdata = '0;
+      ADDR_IRQ_STATUS: o_prdata = {{(APB_DATA_W - IRQ_W) {1'b0}}, irq_status_r};
+      ADDR_IRQ_ENABLE: o_prdata = {{(APB_DATA_W - IRQ_W) {1'b0}}, irq_enable_r};
+      ADDR_ERR_INFO: o_prdata = {20'b0, log_way_r, log_kind_r, 2'b00, log_overflow_r, log_valid_r};
+      ADDR_ERR_LINE_LO: o_prdata = log_line_r[31:0];
+      ADDR_ERR_LINE_HI: o_prdata = {24'b0, log_line_r[LINE_W-1:32]};
+      ADDR_ERR_COUNT: o_prdata = {ue_count_r, ce_count_r};
+      default: begin
+        if (hash_access && !i_paddr[1] && !i_paddr[0]) begin
+          o_prdata = hash_high ? APB_DATA_W'(hash_mask_r[hash_index][MASK_W-1:32]) :
+              hash_mask_r[hash_index][31:0];
+        end else begin
+          mapped = 1'b0;
+        end
+      end
+    endcase
+  end
+
+  assign o_pready  = i_init_done;
+  assign o_pslverr = access && !mapped;
+
+  // ERROR EVENTS
+  logic             event_any;
+  logic       [1:0] event_count;
+  logic             event_ce;
+  logic             event_ue;
+  err_event_t       event_first;
+
+  function automatic logic is_correctable(input err_kind_e kind);
+    return (kind == ERR_TAG_CE) || (kind == ERR_DATA_CE) || (kind == ERR_WB_CE);
+  endfunction
+
+  always_comb begin
+    event_any   = 1'b0;
+    event_count = '0;
+    event_ce    = 1'b0;
+    event_ue    = 1'b0;
+    event_first = '0;
+    for (int source = ERR_SOURCES - 1; source >= 0; source--) begin
+      if (i_err[source].valid && i_err[source].kind != ERR_NONE) begin
+        event_first = i_err[source];
+        if (event_any) event_count = 2'd2;
+        else event_count = 2'd1;
+        event_any = 1'b1;
+        if (is_correctable(i_err[source].kind)) event_ce = 1'b1;
+        else event_ue = 1'b1;
+      end
+    end
+  end
+
+  // Several correctable or uncorrectable events in one cycle add one to their count, so the
+  // counts are a lower bound when sources report together.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      search_disable_r <= 1'b0;
+      sweep_interval_r <= SWEEP_W'(SWEEP_RESET);
+      for (int n = 0; n < BANK_W; n++) hash_mask_r[n] <= hash_mask_reset(n);
+      irq_status_r   <= '0;
+      irq_enable_r   <= '0;
+      log_valid_r    <= 1'b0;
+      log_overflow_r <= 1'b0;
+      log_kind_r     <= ERR_NONE;
+      log_way_r      <= '0;
+      log_line_r     <= '0;
+      ce_count_r     <= '0;
+      ue_count_r     <= '0;
+      irq_r          <= 1'b0;
+    end else begin
+      if (write && i_paddr == ADDR_CTRL) search_disable_r <= i_pwdata[0];
+      if (write && i_paddr == ADDR_SWEEP) sweep_interval_r <= i_pwdata[SWEEP_W-1:0];
+      if (write && hash_access && mapped) begin
+        if (hash_high) hash_mask_r[hash_index][MASK_W-1:32] <= i_pwdata[MASK_W-33:0];
+        else hash_mask_r[hash_index][31:0] <= i_pwdata;
+      end
+      if (write && i_paddr == ADDR_IRQ_ENABLE) irq_enable_r <= i_pwdata[IRQ_W-1:0];
+
+      // interrupt status
+      if (write && i_paddr == ADDR_IRQ_STATUS) irq_status_r <= irq_status_r & ~i_pwdata[IRQ_W-1:0];
+      if (event_ce) irq_status_r[IRQ_CE] <= 1'b1;
+      if (event_ue) irq_status_r[IRQ_UE] <= 1'b1;
+
+      // first error log
+      if (write && i_paddr == ADDR_ERR_INFO && i_pwdata[0]) begin
+        log_valid_r    <= 1'b0;
+        log_overflow_r <= 1'b0;
+        log_kind_r     <= ERR_NONE;
+        log_way_r      <= '0;
+        log_line_r     <= '0;
+      end
+      if (event_any) begin
+        if (!log_valid_r || (write && i_paddr == ADDR_ERR_INFO && i_pwdata[0])) begin
+          log_valid_r    <= 1'b1;
+          log_overflow_r <= (event_count > 2'd1);
+          log_kind_r     <= event_first.kind;
+          log_way_r      <= event_first.way;
+          log_line_r     <= event_first.line;
+        end else begin
+          log_overflow_r <= 1'b1;
+        end
+      end
+
+      // saturating counts
+      if (write && i_paddr == ADDR_ERR_COUNT) begin
+        ce_count_r <= '0;
+        ue_count_r <= '0;
+      end else begin
+        if (event_ce && ce_count_r != '1) ce_count_r <= ce_count_r + 1'b1;
+        if (event_ue && ue_count_r != '1) ue_count_r <= ue_count_r + 1'b1;
+      end
+
+      irq_r <= |(irq_status_r & irq_enable_r);
+    end
+  end
+
+  assign o_search_disable = search_disable_r;
+  assign o_hash_mask      = hash_mask_r;
+  assign o_sweep_interval = sweep_interval_r;
+  assign o_irq            = irq_r;
+
+  // The maintenance sequencer is not built yet, so no step is ever requested.
+  assign o_maint_valid    = 1'b0;
+  assign o_maint          = '0;
+
+  logic unused_maintenance;
+  assign unused_maintenance = ^{i_maint_accept, i_maint_done_valid, i_maint_result, i_wbq_occupied,
+                                i_wbq_b_done_valid, i_wbq_b_done_idx, i_wbq_b_done_err, event_first.valid};
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_pready_after_init :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_init_done |-> !o_pready);
+`endif
 
 endmodule
