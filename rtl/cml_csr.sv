@@ -63,38 +63,41 @@ module cml_csr
   localparam int unsigned IRQ_UE = 1;
 
   // STATE
-  logic                     search_disable_r;
-  logic       [SWEEP_W-1:0] sweep_interval_r;
-  hash_mask_t [ BANK_W-1:0] hash_mask_r;
-  logic       [  IRQ_W-1:0] irq_status_r;
-  logic       [  IRQ_W-1:0] irq_enable_r;
-  logic                     log_valid_r;
-  logic                     log_overflow_r;
-  err_kind_e                log_kind_r;
-  way_t                     log_way_r;
-  line_addr_t               log_line_r;
-  logic       [COUNT_W-1:0] ce_count_r;
-  logic       [COUNT_W-1:0] ue_count_r;
-  logic                     irq_r;
+  logic                        search_disable_r;
+  logic       [   SWEEP_W-1:0] sweep_interval_r;
+  hash_mask_t [    BANK_W-1:0] hash_mask_r;
+  logic       [     IRQ_W-1:0] irq_status_r;
+  logic       [     IRQ_W-1:0] irq_enable_r;
+  logic                        log_valid_r;
+  logic                        log_overflow_r;
+  err_kind_e                   log_kind_r;
+  way_t                        log_way_r;
+  line_addr_t                  log_line_r;
+  logic       [   COUNT_W-1:0] ce_count_r;
+  logic       [   COUNT_W-1:0] ue_count_r;
+  logic                        irq_r;
 
   // APB DECODE
-  logic                     access;
-  logic                     write;
-  logic                     mapped;
-  logic                     hash_access;
-  logic       [        2:0] hash_index;
-  logic                     hash_high;
+  logic                        access;
+  logic                        write;
+  logic                        mapped;
+  logic       [APB_ADDR_W-1:0] word_addr;
+  logic                        hash_access;
+  logic       [           2:0] hash_index;
+  logic                        hash_high;
 
   assign access      = i_psel && i_penable && i_init_done;
   assign write       = access && i_pwrite;
-  assign hash_access = (i_paddr >= ADDR_HASH_FIRST) && (i_paddr <= ADDR_HASH_LAST);
-  assign hash_index  = i_paddr[5:3];
-  assign hash_high   = i_paddr[2];
+  // PADDR[1:0] carry no meaning on a 32-bit register file
+  assign word_addr   = {i_paddr[APB_ADDR_W-1:2], 2'b00};
+  assign hash_access = (word_addr >= ADDR_HASH_FIRST) && (word_addr <= ADDR_HASH_LAST);
+  assign hash_index  = word_addr[5:3];
+  assign hash_high   = word_addr[2];
 
   always_comb begin
     mapped   = 1'b1;
     o_prdata = '0;
-    unique case (i_paddr)
+    unique case (word_addr)
       ADDR_ID: o_prdata = {ID_PART, ID_MAJOR, ID_MINOR, 3'b000, 5'(SET_W)};
       ADDR_CTRL: o_prdata = {31'b0, search_disable_r};
       ADDR_SWEEP: o_prdata = {{(APB_DATA_W - SWEEP_W) {1'b0}}, sweep_interval_r};
@@ -106,7 +109,7 @@ module cml_csr
       ADDR_ERR_LINE_HI: o_prdata = {24'b0, log_line_r[LINE_W-1:32]};
       ADDR_ERR_COUNT: o_prdata = {ue_count_r, ce_count_r};
       default: begin
-        if (hash_access && !i_paddr[1] && !i_paddr[0]) begin
+        if (hash_access) begin
           o_prdata = hash_high ? APB_DATA_W'(hash_mask_r[hash_index][MASK_W-1:32]) :
               hash_mask_r[hash_index][31:0];
         end else begin
@@ -166,21 +169,22 @@ module cml_csr
       ue_count_r     <= '0;
       irq_r          <= 1'b0;
     end else begin
-      if (write && i_paddr == ADDR_CTRL) search_disable_r <= i_pwdata[0];
-      if (write && i_paddr == ADDR_SWEEP) sweep_interval_r <= i_pwdata[SWEEP_W-1:0];
+      if (write && word_addr == ADDR_CTRL) search_disable_r <= i_pwdata[0];
+      if (write && word_addr == ADDR_SWEEP) sweep_interval_r <= i_pwdata[SWEEP_W-1:0];
       if (write && hash_access && mapped) begin
         if (hash_high) hash_mask_r[hash_index][MASK_W-1:32] <= i_pwdata[MASK_W-33:0];
         else hash_mask_r[hash_index][31:0] <= i_pwdata;
       end
-      if (write && i_paddr == ADDR_IRQ_ENABLE) irq_enable_r <= i_pwdata[IRQ_W-1:0];
+      if (write && word_addr == ADDR_IRQ_ENABLE) irq_enable_r <= i_pwdata[IRQ_W-1:0];
 
       // interrupt status
-      if (write && i_paddr == ADDR_IRQ_STATUS) irq_status_r <= irq_status_r & ~i_pwdata[IRQ_W-1:0];
+      if (write && word_addr == ADDR_IRQ_STATUS)
+        irq_status_r <= irq_status_r & ~i_pwdata[IRQ_W-1:0];
       if (event_ce) irq_status_r[IRQ_CE] <= 1'b1;
       if (event_ue) irq_status_r[IRQ_UE] <= 1'b1;
 
       // first error log
-      if (write && i_paddr == ADDR_ERR_INFO && i_pwdata[0]) begin
+      if (write && word_addr == ADDR_ERR_INFO && i_pwdata[0]) begin
         log_valid_r    <= 1'b0;
         log_overflow_r <= 1'b0;
         log_kind_r     <= ERR_NONE;
@@ -188,7 +192,7 @@ module cml_csr
         log_line_r     <= '0;
       end
       if (event_any) begin
-        if (!log_valid_r || (write && i_paddr == ADDR_ERR_INFO && i_pwdata[0])) begin
+        if (!log_valid_r || (write && word_addr == ADDR_ERR_INFO && i_pwdata[0])) begin
           log_valid_r    <= 1'b1;
           log_overflow_r <= (event_count > 2'd1);
           log_kind_r     <= event_first.kind;
@@ -200,7 +204,7 @@ module cml_csr
       end
 
       // saturating counts
-      if (write && i_paddr == ADDR_ERR_COUNT) begin
+      if (write && word_addr == ADDR_ERR_COUNT) begin
         ce_count_r <= '0;
         ue_count_r <= '0;
       end else begin
