@@ -227,7 +227,8 @@ module cml_csr
 
   logic unused_maintenance;
   assign unused_maintenance = ^{i_maint_accept, i_maint_done_valid, i_maint_result, i_wbq_occupied,
-                                i_wbq_b_done_valid, i_wbq_b_done_idx, i_wbq_b_done_err, event_first.valid};
+                                i_wbq_b_done_valid, i_wbq_b_done_idx, i_wbq_b_done_err, event_first.valid,
+                                i_paddr[1:0]};
 
   // ASSERTIONS
 `ifndef SYNTHESIS
