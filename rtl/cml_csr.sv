@@ -61,6 +61,8 @@ module cml_csr
   localparam int unsigned IRQ_W = 4;
   localparam int unsigned IRQ_CE = 0;
   localparam int unsigned IRQ_UE = 1;
+  localparam int unsigned IRQ_CLEANALL = 2;
+  localparam int unsigned IRQ_SETWAY = 3;
 
   // STATE
   logic                        search_disable_r;
@@ -76,6 +78,18 @@ module cml_csr
   logic       [   COUNT_W-1:0] ce_count_r;
   logic       [   COUNT_W-1:0] ue_count_r;
   logic                        irq_r;
+
+  // MAINTENANCE
+  maint_req_t                  setway_r;
+  logic                        setway_go;
+  logic                        cleanall_go;
+  logic                        setway_busy;
+  logic                        setway_fail;
+  logic                        setway_done;
+  logic                        cleanall_busy;
+  logic                        cleanall_fail;
+  logic                        cleanall_done;
+  logic                        cleanall_ended_r;
 
   // APB DECODE
   logic                        access;
@@ -101,7 +115,11 @@ module cml_csr
       ADDR_ID: o_prdata = {ID_PART, ID_MAJOR, ID_MINOR, 3'b000, 5'(SET_W)};
       ADDR_CTRL: o_prdata = {31'b0, search_disable_r};
       ADDR_SWEEP: o_prdata = {{(APB_DATA_W - SWEEP_W) {1'b0}}, sweep_interval_r};
-      ADDR_SETWAY_CTRL, ADDR_SETWAY_STATUS, ADDR_CLEANALL_CTRL, ADDR_CLEANALL_STATUS: o_prdata = '0;
+      ADDR_SETWAY_CTRL:
+      o_prdata = {7'b0, setway_r.invalidate, 4'b0, setway_r.way, (16 - SET_W)'(0), setway_r.set};
+      ADDR_SETWAY_STATUS: o_prdata = {30'b0, setway_fail, setway_busy};
+      ADDR_CLEANALL_CTRL: o_prdata = '0;
+      ADDR_CLEANALL_STATUS: o_prdata = {29'b0, cleanall_fail, cleanall_ended_r, cleanall_busy};
       ADDR_IRQ_STATUS: o_prdata = {{(APB_DATA_W - IRQ_W) {1'b0}}, irq_status_r};
       ADDR_IRQ_ENABLE: o_prdata = {{(APB_DATA_W - IRQ_W) {1'b0}}, irq_enable_r};
       ADDR_ERR_INFO: o_prdata = {20'b0, log_way_r, log_kind_r, 2'b00, log_overflow_r, log_valid_r};
@@ -182,6 +200,8 @@ module cml_csr
         irq_status_r <= irq_status_r & ~i_pwdata[IRQ_W-1:0];
       if (event_ce) irq_status_r[IRQ_CE] <= 1'b1;
       if (event_ue) irq_status_r[IRQ_UE] <= 1'b1;
+      if (cleanall_done) irq_status_r[IRQ_CLEANALL] <= 1'b1;
+      if (setway_done) irq_status_r[IRQ_SETWAY] <= 1'b1;
 
       // first error log
       if (write && word_addr == ADDR_ERR_INFO && i_pwdata[0]) begin
@@ -217,18 +237,55 @@ module cml_csr
   end
 
   assign o_search_disable = search_disable_r;
-  assign o_hash_mask      = hash_mask_r;
+  assign o_hash_mask = hash_mask_r;
   assign o_sweep_interval = sweep_interval_r;
-  assign o_irq            = irq_r;
+  assign o_irq = irq_r;
 
-  // The maintenance sequencer is not built yet, so no step is ever requested.
-  assign o_maint_valid    = 1'b0;
-  assign o_maint          = '0;
+  // MAINTENANCE SEQUENCER
+  // A GO while an operation runs is ignored, and so is the whole SETWAY_CTRL write.
+  assign setway_go   = write && word_addr == ADDR_SETWAY_CTRL && i_pwdata[31] && !setway_busy &&
+      !cleanall_busy;
+  assign cleanall_go = write && word_addr == ADDR_CLEANALL_CTRL && i_pwdata[0] && !setway_busy &&
+      !cleanall_busy;
 
-  logic unused_maintenance;
-  assign unused_maintenance = ^{i_maint_accept, i_maint_done_valid, i_maint_result, i_wbq_occupied,
-                                i_wbq_b_done_valid, i_wbq_b_done_idx, i_wbq_b_done_err, event_first.valid,
-                                i_paddr[1:0]};
+  cml_csr_maint u_maint (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_setway_go(setway_go),
+      .i_setway('{invalidate: i_pwdata[24], set: i_pwdata[SET_W-1:0], way: i_pwdata[19:16]}),
+      .i_cleanall_go(cleanall_go),
+      .o_setway_busy(setway_busy),
+      .o_setway_fail(setway_fail),
+      .o_setway_done(setway_done),
+      .o_cleanall_busy(cleanall_busy),
+      .o_cleanall_fail(cleanall_fail),
+      .o_cleanall_done(cleanall_done),
+      .o_maint_valid(o_maint_valid),
+      .o_maint(o_maint),
+      .i_maint_accept(i_maint_accept),
+      .i_maint_done_valid(i_maint_done_valid),
+      .i_maint_result(i_maint_result),
+      .i_wbq_occupied(i_wbq_occupied),
+      .i_wbq_b_done_valid(i_wbq_b_done_valid),
+      .i_wbq_b_done_idx(i_wbq_b_done_idx),
+      .i_wbq_b_done_err(i_wbq_b_done_err)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      setway_r         <= '0;
+      cleanall_ended_r <= 1'b0;
+    end else begin
+      if (write && word_addr == ADDR_SETWAY_CTRL && !setway_busy && !cleanall_busy) begin
+        setway_r <= '{invalidate: i_pwdata[24], set: i_pwdata[SET_W-1:0], way: i_pwdata[19:16]};
+      end
+      if (cleanall_go) cleanall_ended_r <= 1'b0;
+      else if (cleanall_done) cleanall_ended_r <= 1'b1;
+    end
+  end
+
+  logic unused_bits;
+  assign unused_bits = ^{event_first.valid, i_paddr[1:0]};
 
   // ASSERTIONS
 `ifndef SYNTHESIS

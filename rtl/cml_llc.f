@@ -18,5 +18,6 @@ rtl/cml_data_beat_dec.sv
 rtl/cml_data_opq.sv
 rtl/cml_data.sv
 rtl/cml_wbq.sv
+rtl/cml_csr_maint.sv
 rtl/cml_csr.sv
 rtl/cml_llc.sv

@@ -1,0 +1,219 @@
+// Maintenance sequencer for set/way operations and clean-all.
+module cml_csr_maint
+  import cml_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // REQUESTS FROM THE REGISTERS
+    input logic       i_setway_go,
+    input maint_req_t i_setway,
+    input logic       i_cleanall_go,
+
+    // STATUS
+    output logic o_setway_busy,
+    output logic o_setway_fail,
+    output logic o_setway_done,    // one-cycle pulse
+    output logic o_cleanall_busy,
+    output logic o_cleanall_fail,
+    output logic o_cleanall_done,  // one-cycle pulse
+
+    // MAINTENANCE STEPS
+    output logic          o_maint_valid,
+    output maint_req_t    o_maint,
+    input  logic          i_maint_accept,
+    input  logic          i_maint_done_valid,
+    input  maint_result_t i_maint_result,
+
+    // WRITE-BACK COMPLETION
+    input logic     [WBQ_ENTRIES-1:0] i_wbq_occupied,
+    input logic                       i_wbq_b_done_valid,
+    input wbq_idx_t                   i_wbq_b_done_idx,
+    input logic                       i_wbq_b_done_err
+);
+
+  localparam int unsigned STEP_W = SET_W + WAY_W;
+  localparam int unsigned STEP_DEPTH = 4;
+  localparam int unsigned COUNT_W = $clog2(STEP_DEPTH + 1);
+
+  typedef enum logic [1:0] {
+    SEQ_IDLE,
+    SEQ_STEPS,
+    SEQ_SNAPSHOT,
+    SEQ_DRAIN
+  } seq_state_e;
+
+  // STATE
+  seq_state_e                   state_r;
+  logic                         cleanall_r;  // running operation is a clean-all
+  logic                         invalidate_r;
+  logic       [     STEP_W-1:0] next_step_r;  // next {set, way} of the walk
+  logic                         walk_done_r;  // every step of the walk has been offered once
+  logic                         offer_valid_r;
+  logic       [     STEP_W-1:0] offer_step_r;
+  logic       [WBQ_ENTRIES-1:0] wait_b_r;
+  logic                         fail_r;
+
+  // Steps are recorded in issue order so a retry result can be matched to its set and way,
+  // because results come back in pass order.
+  logic                         step_push;
+  logic                         step_pop;
+  logic       [     STEP_W-1:0] step_head;
+  logic                         step_empty;
+  logic       [    COUNT_W-1:0] step_count;
+  logic                         step_full;
+  logic                         retry_full;
+
+  logic                         retry_push;
+  logic                         retry_pop;
+  logic       [     STEP_W-1:0] retry_head;
+  logic                         retry_empty;
+  logic       [    COUNT_W-1:0] retry_count;
+
+  logic                         start;
+  logic                         load;
+  logic                         load_from_retry;
+  logic                         steps_finished;
+  logic                         drained;
+
+  assign start = (state_r == SEQ_IDLE) && (i_setway_go || i_cleanall_go);
+
+  // STEP OFFER
+  // Every accepted step can come back as a retry, so a new step is offered only while the
+  // retry queue has room for all of them.
+  assign load_from_retry = !retry_empty;
+  assign load = (state_r == SEQ_STEPS) && !offer_valid_r && (load_from_retry || !walk_done_r) &&
+      (32'(step_count) + 32'(retry_count) + 1 < STEP_DEPTH);
+
+  assign o_maint_valid = offer_valid_r;
+  assign o_maint = '{
+          invalidate: invalidate_r,
+          set: offer_step_r[WAY_W+:SET_W],
+          way: offer_step_r[WAY_W-1:0]
+      };
+
+  assign step_push = offer_valid_r && i_maint_accept;
+  assign step_pop = i_maint_done_valid && !step_empty;
+  assign retry_push = step_pop && i_maint_result.retry;
+  assign retry_pop = load && load_from_retry;
+
+  cml_fifo #(
+      .WIDTH(STEP_W),
+      .DEPTH(STEP_DEPTH)
+  ) u_step_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (step_push),
+      .i_data (offer_step_r),
+      .i_pop  (step_pop),
+      .o_data (step_head),
+      .o_empty(step_empty),
+      .o_full (step_full),
+      .o_count(step_count)
+  );
+
+  cml_fifo #(
+      .WIDTH(STEP_W),
+      .DEPTH(STEP_DEPTH)
+  ) u_retry_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (retry_push),
+      .i_data (step_head),
+      .i_pop  (retry_pop),
+      .o_data (retry_head),
+      .o_empty(retry_empty),
+      .o_full (retry_full),
+      .o_count(retry_count)
+  );
+
+  // SEQUENCE
+  assign steps_finished = walk_done_r && !offer_valid_r && retry_empty && step_empty && !retry_push;
+  assign drained = (wait_b_r & ~(WBQ_ENTRIES'(i_wbq_b_done_valid) << i_wbq_b_done_idx)) == '0;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r       <= SEQ_IDLE;
+      cleanall_r    <= 1'b0;
+      invalidate_r  <= 1'b0;
+      next_step_r   <= '0;
+      walk_done_r   <= 1'b0;
+      offer_valid_r <= 1'b0;
+      offer_step_r  <= '0;
+      wait_b_r      <= '0;
+      fail_r        <= 1'b0;
+    end else begin
+      // step offer held until accepted
+      if (load) begin
+        offer_valid_r <= 1'b1;
+        offer_step_r  <= load_from_retry ? retry_head : next_step_r;
+        if (!load_from_retry) begin
+          if (!cleanall_r || next_step_r == '1) walk_done_r <= 1'b1;
+          else next_step_r <= next_step_r + 1'b1;
+        end
+      end else if (step_push) begin
+        offer_valid_r <= 1'b0;
+      end
+
+      unique case (state_r)
+        SEQ_IDLE: begin
+          if (start) begin
+            state_r      <= SEQ_STEPS;
+            cleanall_r   <= !i_setway_go;
+            invalidate_r <= i_setway_go && i_setway.invalidate;
+            next_step_r  <= i_setway_go ? {i_setway.set, i_setway.way} : '0;
+            walk_done_r  <= 1'b0;
+            fail_r       <= 1'b0;
+          end
+        end
+
+        SEQ_STEPS: begin
+          if (steps_finished) state_r <= SEQ_SNAPSHOT;
+        end
+
+        // The last step's write-back entry shows in the occupancy one cycle after its W.
+        SEQ_SNAPSHOT: begin
+          wait_b_r <= i_wbq_occupied;
+          state_r  <= SEQ_DRAIN;
+        end
+
+        SEQ_DRAIN: begin
+          if (i_wbq_b_done_valid) wait_b_r[i_wbq_b_done_idx] <= 1'b0;
+          if (drained) state_r <= SEQ_IDLE;
+        end
+
+        default: state_r <= SEQ_IDLE;
+      endcase
+
+      // Any write-back error while the operation runs marks it failed. This can include a
+      // write-back the operation did not cause, which errs on the side of reporting.
+      if (state_r != SEQ_IDLE && i_wbq_b_done_valid && i_wbq_b_done_err) fail_r <= 1'b1;
+    end
+  end
+
+  // STATUS
+  assign o_setway_busy   = (state_r != SEQ_IDLE) && !cleanall_r;
+  assign o_cleanall_busy = (state_r != SEQ_IDLE) && cleanall_r;
+  assign o_setway_done   = (state_r == SEQ_DRAIN) && drained && !cleanall_r;
+  assign o_cleanall_done = (state_r == SEQ_DRAIN) && drained && cleanall_r;
+  assign o_setway_fail   = fail_r && !cleanall_r;
+  assign o_cleanall_fail = fail_r && cleanall_r;
+
+  logic unused_full;
+  assign unused_full = ^{step_full, retry_full, i_maint_result.wrote_back};
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_maint_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_maint_valid && !i_maint_accept |=> o_maint_valid && $stable(
+      o_maint
+  ));
+  a_result_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_maint_done_valid |-> !step_empty);
+  a_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    32'(step_count) + 32'(retry_count) <= STEP_DEPTH);
+`endif
+
+endmodule
