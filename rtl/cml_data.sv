@@ -1,7 +1,9 @@
 // Data array: two beat banks, the data-op queue and the R output.
 module cml_data
   import cml_pkg::*;
-(
+#(
+    parameter int unsigned RAM_LATENCY = 3  // read latency of the beat banks, 1 to 3
+) (
     input logic i_clk,
     input logic i_rst_n,
 
@@ -45,10 +47,14 @@ module cml_data
 );
 
   // SIZES
-  localparam int unsigned LAST_STEP = 3;  // a read-modify-write writes its second beat at step 3
+  // Step k of an op is the cycle k after it leaves the queue. A bank read at step k comes out at
+  // step k + RAM_LATENCY, and a read-modify-write writes its second beat two steps after that.
+  localparam int unsigned DATA_STEP = RAM_LATENCY;  // first beat out of its bank
+  localparam int unsigned RETIRE_STEP = DATA_STEP + 1;  // second beat out, victim op retires
+  localparam int unsigned LAST_STEP = DATA_STEP + 2;
   localparam int unsigned BEAT_BYTES = LINE_BYTES / BEATS;
   localparam int unsigned WORD_BYTES = WORD_W / 8;
-  localparam int unsigned RBUF_DEPTH = 4;
+  localparam int unsigned RBUF_DEPTH = RAM_LATENCY + 3;  // one beat per cycle with RREADY high
   localparam int unsigned RBUF_COUNT_W = $clog2(RBUF_DEPTH + 1);
   localparam int unsigned RBUF_W = ID_W + AXI_DATA_W + 2 + 1;
   localparam int unsigned FILL_SLOTS = 2;
@@ -58,8 +64,8 @@ module cml_data
 
   // Resources an op holds in one cycle. Bits 0 and 1 are the beat banks.
   localparam int unsigned USE_W = 5;
-  localparam int unsigned USE_CORR = 2;  // decode path in the following cycle
-  localparam int unsigned USE_EVICT = 3;  // evict port in the following cycle
+  localparam int unsigned USE_CORR = 2;  // decode path
+  localparam int unsigned USE_EVICT = 3;  // evict port
   localparam int unsigned USE_WDB = 4;
 
   // Bank write sources
@@ -67,39 +73,44 @@ module cml_data
   localparam logic [1:0] SRC_MERGE = 2'd1;
   localparam logic [1:0] SRC_FILL = 2'd2;
 
-  // Step k of an op is the cycle k after it leaves the queue. Beat b always lives in bank b.
+  if (RAM_LATENCY < 1 || RAM_LATENCY > 3) begin : g_bad_latency
+    $error("cml_data: RAM_LATENCY must be 1, 2 or 3");
+  end
+
+  // Beat b always lives in bank b. Line accesses take steps 0 and 1, their data is decoded or
+  // sent to the WBQ at DATA_STEP and DATA_STEP + 1, and a read-modify-write merges there and
+  // writes each merged beat back in the following step.
   function automatic logic [USE_W-1:0] op_use(input logic valid, input op_kind_e kind,
                                               input logic first_beat, input logic two_beats,
-                                              input logic [1:0] step);
+                                              input int unsigned step);
     logic [USE_W-1:0] uses;
-    logic             beat_step;
+    logic             data_step;
     uses      = '0;
-    beat_step = (step == 2'd0) || (step == 2'd1 && two_beats);
+    data_step = (step == DATA_STEP) || (step == DATA_STEP + 1);
     if (valid) begin
       case (kind)
         OP_READ: begin
-          if (beat_step) begin
-            uses[BEATS-1:0] = (first_beat ^ step[0]) ? 2'b10 : 2'b01;
-            uses[USE_CORR]  = 1'b1;
-          end
+          if (step == 0) uses[BEATS-1:0] = first_beat ? 2'b10 : 2'b01;
+          if (step == 1 && two_beats) uses[BEATS-1:0] = first_beat ? 2'b01 : 2'b10;
+          uses[USE_CORR] = (step == DATA_STEP) || (step == DATA_STEP + 1 && two_beats);
         end
-        OP_READ_ERR: uses[USE_CORR] = (step == 2'd0);  // one beat per issue
+        OP_READ_ERR: uses[USE_CORR] = (step == DATA_STEP);  // one beat per issue
         OP_WRITE: begin
-          if (!step[1]) begin
-            uses[BEATS-1:0] = step[0] ? 2'b10 : 2'b01;
-            uses[USE_WDB]   = 1'b1;
+          if (step < BEATS) begin
+            uses[step]    = 1'b1;
+            uses[USE_WDB] = 1'b1;
           end
         end
         OP_VICTIM: begin
-          if (!step[1]) begin
-            uses[BEATS-1:0] = step[0] ? 2'b10 : 2'b01;
-            uses[USE_EVICT] = 1'b1;
-          end
+          if (step < BEATS) uses[step] = 1'b1;
+          uses[USE_EVICT] = data_step;
         end
         OP_RMW: begin
-          uses[BEATS-1:0] = step[0] ? 2'b10 : 2'b01;
-          uses[USE_CORR]  = !step[1];
-          uses[USE_WDB]   = (step == 2'd1) || (step == 2'd2);
+          if (step < BEATS) uses[step] = 1'b1;
+          if (step == DATA_STEP + 1) uses[0] = 1'b1;
+          if (step == DATA_STEP + 2) uses[1] = 1'b1;
+          uses[USE_CORR] = data_step;
+          uses[USE_WDB]  = data_step;
         end
         default: ;
       endcase
@@ -165,37 +176,46 @@ module cml_data
   end
 
   // RESOURCE CHECK
-  // The op in step s holds stage_use[s][s] now and stage_use[s][s+j] j cycles from now.
-  logic [USE_W-1:0] head_use  [LAST_STEP+1];
-  logic [USE_W-1:0] stage_use [1:LAST_STEP] [LAST_STEP+1];
-  logic [USE_W-1:0] step1_now;
-  logic [USE_W-1:0] step2_now;
-  logic [USE_W-1:0] step3_now;
+  // booked_r[k] holds what the ops already started use k cycles from now. The head starts only
+  // if none of its steps meets a booked resource.
+  logic [USE_W-1:0] head_use [LAST_STEP+1];
+  logic [USE_W-1:0] stage_now[1:LAST_STEP];
+  logic [USE_W-1:0] booked_r [  LAST_STEP];
   logic             fits;
 
   always_comb begin
     for (int unsigned k = 0; k <= LAST_STEP; k++) begin
-      head_use[k] = op_use(head_valid, head_op.kind, head_op.burst.first_beat,
-                           head_op.burst.two_beats, 2'(k));
-      for (int unsigned s = 1; s <= LAST_STEP; s++) begin
-        stage_use[s][k] = op_use(
-          stage_valid_r[s],
-          stage_op_r[s].kind,
-          stage_op_r[s].burst.first_beat,
-          stage_op_r[s].burst.two_beats,
-          2'(k)
-        );
-      end
+      head_use[k] =
+          op_use(head_valid, head_op.kind, head_op.burst.first_beat, head_op.burst.two_beats, k);
+    end
+    for (int unsigned s = 1; s <= LAST_STEP; s++) begin
+      stage_now[s] = op_use(
+        stage_valid_r[s],
+        stage_op_r[s].kind,
+        stage_op_r[s].burst.first_beat,
+        stage_op_r[s].burst.two_beats,
+        s
+      );
     end
   end
 
-  assign step1_now = stage_use[1][1];
-  assign step2_now = stage_use[2][2];
-  assign step3_now = stage_use[3][3];
+  always_comb begin
+    fits = 1'b1;
+    for (int unsigned k = 0; k < LAST_STEP; k++) begin
+      if ((head_use[k] & booked_r[k]) != '0) fits = 1'b0;
+    end
+  end
 
-  // Only step 0 is checked. With these use patterns any clash at a later step is also a clash at
-  // step 0, which an assertion below confirms.
-  assign fits = (head_use[0] & (step1_now | step2_now | step3_now)) == '0;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int unsigned k = 0; k < LAST_STEP; k++) booked_r[k] <= '0;
+    end else begin
+      for (int unsigned k = 0; k + 1 < LAST_STEP; k++) begin
+        booked_r[k] <= booked_r[k+1] | (start ? head_use[k+1] : '0);
+      end
+      booked_r[LAST_STEP-1] <= start ? head_use[LAST_STEP] : '0;
+    end
+  end
 
   // FILL BUFFER
   fill_beat_t                    fill_slot_r   [FILL_SLOTS];
@@ -226,7 +246,9 @@ module cml_data
     end
   end
 
-  // An op waits for a buffered fill of its line, because it was queued after the fill.
+  // An op waits for a buffered fill of its line, because it was queued after the fill. The banks
+  // keep their port order through the RAM register stages, so an op that starts after the fill
+  // write reads the filled data.
   always_comb begin
     fill_hold = 1'b0;
     for (int unsigned s = 0; s < FILL_SLOTS; s++) begin
@@ -256,7 +278,7 @@ module cml_data
               <= (RBUF_COUNT_W + 1)'(RBUF_DEPTH);
   end
 
-  // A read-modify-write holds later ops of its line until both beats are written back.
+  // A read-modify-write holds later ops of its line until both merged beats are written.
   always_comb begin
     rmw_hold = 1'b0;
     for (int unsigned s = 1; s < LAST_STEP; s++) begin
@@ -279,6 +301,8 @@ module cml_data
   end
 
   // BANK ACCESS
+  // Only steps 0 and 1 and the two write-back steps of a read-modify-write touch a bank, and
+  // the resource check leaves at most one of them on each bank.
   logic         [      USE_W-1:0] start_now;
   logic         [      BEATS-1:0] bank_en;
   logic         [      BEATS-1:0] bank_we;
@@ -302,20 +326,15 @@ module cml_data
       if (start_now[b]) begin
         bank_en[b] = 1'b1;
         bank_we[b] = (head_op.kind == OP_WRITE);
-      end else if (step1_now[b]) begin
-        bank_en[b]   = 1'b1;
-        bank_we[b]   = (stage_op_r[1].kind == OP_WRITE);
-        bank_addr[b] = {stage_op_r[1].set, stage_op_r[1].way};
-      end else if (step2_now[b]) begin
-        bank_en[b]   = 1'b1;
-        bank_we[b]   = 1'b1;
-        bank_addr[b] = {stage_op_r[2].set, stage_op_r[2].way};
-        bank_src[b]  = SRC_MERGE;
-      end else if (step3_now[b]) begin
-        bank_en[b]   = 1'b1;
-        bank_we[b]   = 1'b1;
-        bank_addr[b] = {stage_op_r[3].set, stage_op_r[3].way};
-        bank_src[b]  = SRC_MERGE;
+      end else if (booked_r[0][b]) begin
+        bank_en[b] = 1'b1;
+        for (int unsigned s = 1; s <= LAST_STEP; s++) begin
+          if (stage_now[s][b]) begin
+            bank_we[b]   = (stage_op_r[s].kind == OP_WRITE) || (s > 1);
+            bank_addr[b] = {stage_op_r[s].set, stage_op_r[s].way};
+            bank_src[b]  = (s > 1) ? SRC_MERGE : SRC_WDB;
+          end
+        end
       end else if (fill_count_r != '0 && fill_slot_r[0].beat == 1'(b)) begin
         fill_bank[b] = 1'b1;
         bank_en[b]   = 1'b1;
@@ -357,8 +376,9 @@ module cml_data
     );
 
     cml_sram_1p #(
-        .DEPTH(DATA_DEPTH),
-        .WIDTH(BEAT_ECC_W)
+        .DEPTH       (DATA_DEPTH),
+        .WIDTH       (BEAT_ECC_W),
+        .READ_LATENCY(RAM_LATENCY)
     ) u_sram (
         .i_clk  (i_clk),
         .i_en   (bank_en[b]),
@@ -372,15 +392,19 @@ module cml_data
   // WDB PORT
   // The port belongs to whichever op needs it in this cycle. The check at start keeps it single.
   always_comb begin
-    if (step1_now[USE_WDB]) o_wdb_rd_idx = stage_op_r[1].wdb;
-    else if (step2_now[USE_WDB]) o_wdb_rd_idx = stage_op_r[2].wdb;
-    else o_wdb_rd_idx = head_op.wdb;
+    o_wdb_rd_idx = head_op.wdb;
+    for (int unsigned s = 1; s <= LAST_STEP; s++) begin
+      if (stage_now[s][USE_WDB]) o_wdb_rd_idx = stage_op_r[s].wdb;
+    end
   end
 
-  assign o_wdb_release_valid = (stage_valid_r[1] && stage_op_r[1].kind == OP_WRITE)
-                             || (stage_valid_r[2] && stage_op_r[2].kind == OP_RMW);
-  assign o_wdb_release_idx = (stage_valid_r[1] && stage_op_r[1].kind == OP_WRITE)
-                           ? stage_op_r[1].wdb : stage_op_r[2].wdb;
+  logic write_release;
+  logic rmw_release;
+
+  assign write_release = stage_valid_r[1] && stage_op_r[1].kind == OP_WRITE;
+  assign rmw_release = stage_valid_r[RETIRE_STEP] && stage_op_r[RETIRE_STEP].kind == OP_RMW;
+  assign o_wdb_release_valid = write_release || rmw_release;
+  assign o_wdb_release_idx = write_release ? stage_op_r[1].wdb : stage_op_r[RETIRE_STEP].wdb;
 
   // DECODE PATH
   logic                      corr_valid;
@@ -395,13 +419,13 @@ module cml_data
   beat_poison_t              dec_ce;
   beat_poison_t              dec_ue;
 
-  assign corr_valid  = stage_use[1][0][USE_CORR] || stage_use[2][1][USE_CORR];
-  assign corr_second = stage_use[2][1][USE_CORR];
-  assign corr_kind   = corr_second ? stage_op_r[2].kind : stage_op_r[1].kind;
-  assign corr_burst  = corr_second ? stage_op_r[2].burst : stage_op_r[1].burst;
-  assign corr_id     = corr_second ? stage_op_r[2].id : stage_op_r[1].id;
-  assign corr_set    = corr_second ? stage_op_r[2].set : stage_op_r[1].set;
-  assign corr_way    = corr_second ? stage_op_r[2].way : stage_op_r[1].way;
+  assign corr_second = stage_now[DATA_STEP+1][USE_CORR];
+  assign corr_valid  = stage_now[DATA_STEP][USE_CORR] || corr_second;
+  assign corr_kind   = corr_second ? stage_op_r[DATA_STEP+1].kind : stage_op_r[DATA_STEP].kind;
+  assign corr_burst  = corr_second ? stage_op_r[DATA_STEP+1].burst : stage_op_r[DATA_STEP].burst;
+  assign corr_id     = corr_second ? stage_op_r[DATA_STEP+1].id : stage_op_r[DATA_STEP].id;
+  assign corr_set    = corr_second ? stage_op_r[DATA_STEP+1].set : stage_op_r[DATA_STEP].set;
+  assign corr_way    = corr_second ? stage_op_r[DATA_STEP+1].way : stage_op_r[DATA_STEP].way;
   assign corr_bank   = (corr_kind == OP_READ) ? (corr_burst.first_beat ^ corr_second) : corr_second;
 
   cml_data_beat_dec u_dec (
@@ -476,14 +500,15 @@ module cml_data
 
   // VICTIM BEATS AND RETIRE
   // Victim ops always read beat 0 first, so the step tells the beat.
-  assign o_evict_valid = stage_use[1][0][USE_EVICT] || stage_use[2][1][USE_EVICT];
-  assign o_evict_beat = stage_use[2][1][USE_EVICT];
-  assign o_evict_idx = o_evict_beat ? stage_op_r[2].wbq : stage_op_r[1].wbq;
+  assign o_evict_valid = stage_now[DATA_STEP][USE_EVICT] || stage_now[DATA_STEP+1][USE_EVICT];
+  assign o_evict_beat = stage_now[DATA_STEP+1][USE_EVICT];
+  assign o_evict_idx = o_evict_beat ? stage_op_r[DATA_STEP+1].wbq : stage_op_r[DATA_STEP].wbq;
   assign o_evict_data = o_evict_beat ? bank_rdata[1] : bank_rdata[0];
 
-  assign o_vop_retire_valid = stage_valid_r[2] && stage_op_r[2].has_mshr
-                            && (stage_op_r[2].kind == OP_VICTIM || stage_op_r[2].kind == OP_FENCE);
-  assign o_vop_retire_idx = stage_op_r[2].mshr;
+  // A fence retires at the same step as a victim read, so the port is never needed twice.
+  assign o_vop_retire_valid = stage_valid_r[RETIRE_STEP] && stage_op_r[RETIRE_STEP].has_mshr
+      && (stage_op_r[RETIRE_STEP].kind == OP_VICTIM || stage_op_r[RETIRE_STEP].kind == OP_FENCE);
+  assign o_vop_retire_idx = stage_op_r[RETIRE_STEP].mshr;
 
   // ERROR EVENTS
   // One decode per cycle, so one event per cycle. A beat with both kinds reports the UE.
@@ -503,26 +528,56 @@ module cml_data
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  logic fill_meets_op;
+  // Uses of every started op at every step, rebuilt from the step registers
+  logic [USE_W-1:0] stage_use     [1:LAST_STEP] [LAST_STEP+1];
+  logic [USE_W-1:0] booked_check  [  LAST_STEP];
+  logic             fill_meets_op;
 
   always_comb begin
-    fill_meets_op = 1'b0;
-    if (stage_valid_r[1] && (stage_use[1][0][BEATS-1:0] != '0)
-        && stage_op_r[1].set == fill_slot_r[0].set && stage_op_r[1].way == fill_slot_r[0].way) begin
-      fill_meets_op = 1'b1;
+    for (int unsigned s = 1; s <= LAST_STEP; s++) begin
+      for (int unsigned k = 0; k <= LAST_STEP; k++) begin
+        stage_use[s][k] = op_use(
+          stage_valid_r[s],
+          stage_op_r[s].kind,
+          stage_op_r[s].burst.first_beat,
+          stage_op_r[s].burst.two_beats,
+          k
+        );
+      end
     end
-    for (int unsigned s = 2; s <= LAST_STEP; s++) begin
-      if (stage_valid_r[s] && stage_op_r[s].kind == OP_RMW
-          && stage_op_r[s].set == fill_slot_r[0].set && stage_op_r[s].way == fill_slot_r[0].way) begin
-        fill_meets_op = 1'b1;
+    for (int unsigned k = 0; k < LAST_STEP; k++) begin
+      booked_check[k] = '0;
+      for (int unsigned s = 1; s + k <= LAST_STEP; s++) booked_check[k] |= stage_use[s][s+k];
+    end
+  end
+
+  // A fill write never meets a started op of its line that still has a bank access to make.
+  always_comb begin
+    fill_meets_op = 1'b0;
+    for (int unsigned s = 1; s <= LAST_STEP; s++) begin
+      for (int unsigned k = s; k <= LAST_STEP; k++) begin
+        if (stage_use[s][k][BEATS-1:0] != '0 && stage_op_r[s].set == fill_slot_r[0].set
+            && stage_op_r[s].way == fill_slot_r[0].way) begin
+          fill_meets_op = 1'b1;
+        end
       end
     end
   end
 
+  for (genvar k = 0; k < LAST_STEP; k++) begin : g_booked_check
+    a_booked :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) booked_r[k] == booked_check[k]);
+  end
+
   for (genvar b = 0; b < BEATS; b++) begin : g_bank_check
+    logic [LAST_STEP-1:0] stage_bank;
+    for (genvar s = 1; s <= LAST_STEP; s++) begin : g_stage
+      assign stage_bank[s-1] = stage_now[s][b];
+    end
+
     a_bank_once :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(
-        {start_now[b], step1_now[b], step2_now[b], step3_now[b], fill_bank[b]}
+        {start_now[b], stage_bank, fill_bank[b]}
     ) <= 1);
     a_write_full_mask :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -530,29 +585,18 @@ module cml_data
       |-> &i_wdb_rd_mask[b*BEAT_BYTES+:BEAT_BYTES]);
   end
 
-  logic later_clash;
-
-  always_comb begin
-    later_clash = 1'b0;
-    for (int unsigned j = 1; j < LAST_STEP; j++) begin
-      for (int unsigned s = 1; s + j <= LAST_STEP; s++) begin
-        if ((head_use[j] & stage_use[s][s+j]) != '0) later_clash = 1'b1;
-      end
+  for (genvar u = BEATS; u < USE_W; u++) begin : g_use_check
+    logic [LAST_STEP-1:0] stage_port;
+    for (genvar s = 1; s <= LAST_STEP; s++) begin : g_stage
+      assign stage_port[s-1] = stage_now[s][u];
     end
+
+    a_port_once :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(
+        {start_now[u], stage_port}
+    ) <= 1);
   end
 
-  a_no_later_clash :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) start |-> !later_clash);
-  a_corr_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !(stage_use[1][0][USE_CORR] && stage_use[2][1][USE_CORR]));
-  a_evict_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !(stage_use[1][0][USE_EVICT] && stage_use[2][1][USE_EVICT]));
-  a_wdb_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(
-      {start_now[USE_WDB], step1_now[USE_WDB], step2_now[USE_WDB]}
-  ) <= 1);
   a_pipe_op_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_pipe_op_valid[1] |-> i_pipe_op_valid[0]);
@@ -574,13 +618,11 @@ module cml_data
   a_release_rmw :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     start && head_op.kind == OP_RMW
-    |=> ##1 o_wdb_release_valid && o_wdb_release_idx == $past(
-      head_op.wdb, 2
+    |-> ##RETIRE_STEP o_wdb_release_valid && o_wdb_release_idx == $past(
+      head_op.wdb, RETIRE_STEP
   ));
   a_release_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !(stage_valid_r[1] && stage_op_r[1].kind == OP_WRITE
-      && stage_valid_r[2] && stage_op_r[2].kind == OP_RMW));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(write_release && rmw_release));
   a_fill_after_ops :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) fill_write |-> !fill_meets_op);
 `endif

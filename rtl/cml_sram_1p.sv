@@ -1,7 +1,8 @@
 // Single-port RAM wrapper with one read or one write per cycle.
 module cml_sram_1p #(
-    parameter  int unsigned DEPTH  = 256,
-    parameter  int unsigned WIDTH  = 64,
+    parameter int unsigned DEPTH = 256,
+    parameter int unsigned WIDTH = 64,
+    parameter int unsigned READ_LATENCY = 1,  // 2 adds an input stage, 3 also an output stage
     localparam int unsigned ADDR_W = $clog2(DEPTH)
 ) (
     input  logic              i_clk,
@@ -9,8 +10,15 @@ module cml_sram_1p #(
     input  logic              i_we,
     input  logic [ADDR_W-1:0] i_addr,
     input  logic [ WIDTH-1:0] i_wdata,
-    output logic [ WIDTH-1:0] o_rdata   // valid the cycle after a read, held until the next read
+    output logic [ WIDTH-1:0] o_rdata   // READ_LATENCY cycles after a read, held until the next
 );
+
+  localparam bit IN_STAGE = READ_LATENCY > 1;
+  localparam bit OUT_STAGE = READ_LATENCY > 2;
+
+  if (READ_LATENCY < 1 || READ_LATENCY > 3) begin : g_bad_latency
+    $error("cml_sram_1p: READ_LATENCY must be 1, 2 or 3");
+  end
 
 `ifdef SYNTHESIS
   // TILE CATALOGUE
@@ -72,15 +80,48 @@ module cml_sram_1p #(
   localparam bit USE_MACROS = 1'b0;
 `endif
 
+  // Array output, one cycle after the access reaches the array
+  logic [WIDTH-1:0] array_rdata;
+
   if (!USE_MACROS) begin : g_flops
+    logic              array_en;
+    logic              array_we;
+    logic [ADDR_W-1:0] array_addr;
+    logic [ WIDTH-1:0] array_wdata;
+
+    // INPUT STAGE
+    // The stage has no reset. It follows i_en, which the user holds low in reset.
+    if (IN_STAGE) begin : g_in_stage
+      logic              en_r;
+      logic              we_r;
+      logic [ADDR_W-1:0] addr_r;
+      logic [ WIDTH-1:0] wdata_r;
+
+      always_ff @(posedge i_clk) begin
+        en_r    <= i_en;
+        we_r    <= i_we;
+        addr_r  <= i_addr;
+        wdata_r <= i_wdata;
+      end
+
+      assign array_en    = en_r;
+      assign array_we    = we_r;
+      assign array_addr  = addr_r;
+      assign array_wdata = wdata_r;
+    end else begin : g_no_in_stage
+      assign array_en    = i_en;
+      assign array_we    = i_we;
+      assign array_addr  = i_addr;
+      assign array_wdata = i_wdata;
+    end
 
     // BEHAVIOURAL MODEL
     logic [WIDTH-1:0] memory[DEPTH];
 
     always_ff @(posedge i_clk) begin
-      if (i_en) begin
-        if (i_we) memory[i_addr] <= i_wdata;
-        else o_rdata <= memory[i_addr];
+      if (array_en) begin
+        if (array_we) memory[array_addr] <= array_wdata;
+        else array_rdata <= memory[array_addr];
       end
     end
 
@@ -97,14 +138,13 @@ module cml_sram_1p #(
     localparam int unsigned ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
     localparam int unsigned PADDED_W = COLS * TILE_WIDTH;
 
-    logic [TILE_ADDR_W-1:0] tile_addr;
     logic [      ROW_W-1:0] row;
-    logic [      ROW_W-1:0] read_row_r;
     logic [   PADDED_W-1:0] tile_wdata;
+    logic [       ROWS-1:0] tile_en;
+    logic [       ROWS-1:0] tile_we;
+    logic [TILE_ADDR_W-1:0] tile_addr  [ROWS];
     logic [   PADDED_W-1:0] tile_rdata [ROWS];
-
-    assign tile_addr  = TILE_ADDR_W'(i_addr);
-    assign tile_wdata = PADDED_W'(i_wdata);
+    logic [   PADDED_W-1:0] read_data;
 
     if (ROWS > 1) begin : g_rows
       assign row = i_addr[ADDR_W-1:TILE_ADDR_W];
@@ -112,19 +152,87 @@ module cml_sram_1p #(
       assign row = '0;
     end
 
-    // Tiles hold rd_out between reads, so the row select only moves on a read
-    // and the output stays valid through writes and idle cycles.
-    always_ff @(posedge i_clk) begin
-      if (i_en && !i_we) read_row_r <= row;
-    end
-
-    assign o_rdata = tile_rdata[read_row_r][WIDTH-1:0];
-
-    // TILE ARRAY
-    for (genvar r = 0; r < ROWS; r++) begin : g_row
+    // INPUT STAGE
+    // Every tile row has its own copy of the address and controls, so no flop drives more than
+    // one row of tiles. The keep attribute stops synthesis from merging the copies. The stage
+    // has no reset. It follows i_en, which the user holds low in reset.
+    for (genvar r = 0; r < ROWS; r++) begin : g_row_input
       logic row_en;
       assign row_en = i_en && (row == ROW_W'(r));
 
+      if (IN_STAGE) begin : g_in_stage
+        logic                   en_r;
+        logic                   we_r;
+        logic [TILE_ADDR_W-1:0] addr_r;
+
+        (* keep *)
+        always_ff @(posedge i_clk) begin
+          en_r   <= row_en;
+          we_r   <= i_we;
+          addr_r <= TILE_ADDR_W'(i_addr);
+        end
+
+        assign tile_en[r]   = en_r;
+        assign tile_we[r]   = we_r;
+        assign tile_addr[r] = addr_r;
+      end else begin : g_no_in_stage
+        assign tile_en[r]   = row_en;
+        assign tile_we[r]   = i_we;
+        assign tile_addr[r] = TILE_ADDR_W'(i_addr);
+      end
+    end
+
+    if (IN_STAGE) begin : g_wdata_stage
+      logic [PADDED_W-1:0] wdata_r;
+
+      always_ff @(posedge i_clk) begin
+        wdata_r <= PADDED_W'(i_wdata);
+      end
+
+      assign tile_wdata = wdata_r;
+    end else begin : g_no_wdata_stage
+      assign tile_wdata = PADDED_W'(i_wdata);
+    end
+
+    // ROW SELECT
+    // Tiles hold rd_out between reads, so the select only moves on a read and the output stays
+    // valid through writes and idle cycles. A one-hot copy per tile column keeps the select
+    // fanout to one column of AND gates.
+    if (ROWS > 1) begin : g_row_select
+      logic [ROWS-1:0] tile_read;
+      assign tile_read = tile_en & ~tile_we;
+
+      for (genvar c = 0; c < COLS; c++) begin : g_col_select
+        logic [      ROWS-1:0] select_r;
+        logic [TILE_WIDTH-1:0] column_data;
+
+        (* keep *)
+        always_ff @(posedge i_clk) begin
+          if (tile_read != '0) select_r <= tile_read;
+        end
+
+        always_comb begin
+          column_data = '0;
+          for (int unsigned r = 0; r < ROWS; r++) begin
+            column_data |= tile_rdata[r][c*TILE_WIDTH+:TILE_WIDTH] & {TILE_WIDTH{select_r[r]}};
+          end
+        end
+
+        assign read_data[c*TILE_WIDTH+:TILE_WIDTH] = column_data;
+      end
+    end else begin : g_single_row
+      assign read_data = tile_rdata[0];
+    end
+
+    assign array_rdata = read_data[WIDTH-1:0];
+
+    if (PADDED_W > WIDTH) begin : g_pad
+      logic unused_pad;
+      assign unused_pad = ^read_data[PADDED_W-1:WIDTH];
+    end
+
+    // TILE ARRAY
+    for (genvar r = 0; r < ROWS; r++) begin : g_row
       for (genvar c = 0; c < COLS; c++) begin : g_col
         logic [TILE_WIDTH-1:0] wd;
         logic [TILE_WIDTH-1:0] rd;
@@ -134,81 +242,81 @@ module cml_sram_1p #(
         if (KIND == RAM_2048X39) begin : g_2048x39
           fakeram7_2048x39 u_tile (
               .clk    (i_clk),
-              .ce_in  (row_en),
-              .we_in  (i_we),
-              .addr_in(tile_addr),
+              .ce_in  (tile_en[r]),
+              .we_in  (tile_we[r]),
+              .addr_in(tile_addr[r]),
               .wd_in  (wd),
               .rd_out (rd)
           );
         end else if (KIND == RAM_256X256) begin : g_256x256
           fakeram7_256x256 u_tile (
               .clk    (i_clk),
-              .ce_in  (row_en),
-              .we_in  (i_we),
-              .addr_in(tile_addr),
+              .ce_in  (tile_en[r]),
+              .we_in  (tile_we[r]),
+              .addr_in(tile_addr[r]),
               .wd_in  (wd),
               .rd_out (rd)
           );
         end else if (KIND == RAM_256X128) begin : g_256x128
           fakeram_256x128 u_tile (
               .clk    (i_clk),
-              .ce_in  (row_en),
-              .we_in  (i_we),
-              .addr_in(tile_addr),
+              .ce_in  (tile_en[r]),
+              .we_in  (tile_we[r]),
+              .addr_in(tile_addr[r]),
               .wd_in  (wd),
               .rd_out (rd)
           );
         end else if (KIND == RAM_256X64) begin : g_256x64
           fakeram_256x64 u_tile (
               .clk    (i_clk),
-              .ce_in  (row_en),
-              .we_in  (i_we),
-              .addr_in(tile_addr),
+              .ce_in  (tile_en[r]),
+              .we_in  (tile_we[r]),
+              .addr_in(tile_addr[r]),
               .wd_in  (wd),
               .rd_out (rd)
           );
         end else if (KIND == RAM_256X34) begin : g_256x34
           fakeram7_256x34 u_tile (
               .clk    (i_clk),
-              .ce_in  (row_en),
-              .we_in  (i_we),
-              .addr_in(tile_addr),
+              .ce_in  (tile_en[r]),
+              .we_in  (tile_we[r]),
+              .addr_in(tile_addr[r]),
               .wd_in  (wd),
               .rd_out (rd)
           );
         end else if (KIND == RAM_256X32) begin : g_256x32
           fakeram7_256x32 u_tile (
               .clk    (i_clk),
-              .ce_in  (row_en),
-              .we_in  (i_we),
-              .addr_in(tile_addr),
+              .ce_in  (tile_en[r]),
+              .we_in  (tile_we[r]),
+              .addr_in(tile_addr[r]),
               .wd_in  (wd),
               .rd_out (rd)
           );
         end else if (KIND == RAM_128X64) begin : g_128x64
           fakeram7_128x64 u_tile (
               .clk    (i_clk),
-              .ce_in  (row_en),
-              .we_in  (i_we),
-              .addr_in(tile_addr),
+              .ce_in  (tile_en[r]),
+              .we_in  (tile_we[r]),
+              .addr_in(tile_addr[r]),
               .wd_in  (wd),
               .rd_out (rd)
           );
         end else if (KIND == RAM_64X256) begin : g_64x256
           fakeram7_64x256 u_tile (
               .clk    (i_clk),
-              .ce_in  (row_en),
-              .we_in  (i_we),
-              .addr_in(tile_addr),
+              .ce_in  (tile_en[r]),
+              .we_in  (tile_we[r]),
+              .addr_in(tile_addr[r]),
               .wd_in  (wd),
               .rd_out (rd)
           );
         end else begin : g_32x46
           fakeram_32x46 u_tile (
               .clk    (i_clk),
-              .ce_in  (row_en),
-              .we_in  (i_we),
-              .addr_in(tile_addr),
+              .ce_in  (tile_en[r]),
+              .we_in  (tile_we[r]),
+              .addr_in(tile_addr[r]),
               .wd_in  (wd),
               .rd_out (rd)
           );
@@ -217,6 +325,19 @@ module cml_sram_1p #(
     end
 
 `endif
+  end
+
+  // OUTPUT STAGE
+  if (OUT_STAGE) begin : g_out_stage
+    logic [WIDTH-1:0] rdata_r;
+
+    always_ff @(posedge i_clk) begin
+      rdata_r <= array_rdata;
+    end
+
+    assign o_rdata = rdata_r;
+  end else begin : g_no_out_stage
+    assign o_rdata = array_rdata;
   end
 
   // ASSERTIONS

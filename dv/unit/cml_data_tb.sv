@@ -9,6 +9,7 @@ module cml_data_tb;
   localparam int unsigned DRAIN_LIMIT = 3000;
   localparam int unsigned QUIET_CYCLES = 16;
   localparam int unsigned FILL_STALL_LIMIT = 16;
+  localparam int unsigned LATENCY_LIMIT = 5;  // push to first R beat of an idle read hit
 
   // CLOCK, RESET, WATCHDOG
   logic clk = 1'b0;
@@ -743,13 +744,27 @@ module cml_data_tb;
       end
 
       // WDB release
+      // A write releases its entry at once and a read-modify-write only after its merge, so a
+      // write may overtake an older read-modify-write. Every other pair keeps queue order.
       if (wdb_release_valid) begin
         release_t want;
-        if (expect_release.size() == 0) fail("WDB release with none expected");
-        want = expect_release.pop_front();
-        if (wdb_release_idx != want.idx) begin
-          fail($sformatf("WDB release of %0d, expected %0d", wdb_release_idx, want.idx));
+        int       position;
+        position = -1;
+        foreach (expect_release[i]) begin
+          if (position < 0 && expect_release[i].idx == wdb_release_idx) position = i;
         end
+        if (position < 0) fail($sformatf("WDB release of %0d with none expected", wdb_release_idx));
+        want = expect_release[position];
+        for (int i = 0; i < position; i++) begin
+          if (want.rmw || !expect_release[i].rmw) begin
+            fail($sformatf(
+                 "WDB release of %0d overtakes the release of %0d",
+                 wdb_release_idx,
+                 expect_release[i].idx
+                 ));
+          end
+        end
+        expect_release.delete(position);
         wdb_busy[want.idx] = 0;
         finish_op(want.pool, want.rmw ? 4 : 0);
         releases_seen++;
@@ -916,14 +931,17 @@ module cml_data_tb;
   int seed;
   int latency;
 
-  // Idle read hit: the first R beat must come within four cycles of the push.
+  // Idle read hit: the first R beat must come within the data unit's share of the read-hit
+  // budget, counted from the push.
   task automatic check_latency();
     first_rvalid_cycle = -1;
     directed.push_back(make_read(1, 0, 1));
     while (first_rvalid_cycle < 0) @(posedge clk);
     latency = first_rvalid_cycle - last_push_cycle;
     $display("idle read: first R beat %0d cycles after the push", latency);
-    if (latency > 4) fail($sformatf("idle read latency %0d cycles, limit 4", latency));
+    if (latency > LATENCY_LIMIT) begin
+      fail($sformatf("idle read latency %0d cycles, limit %0d", latency, LATENCY_LIMIT));
+    end
     drain("latency");
   endtask
 
