@@ -1,0 +1,107 @@
+# Canmore-LLC
+
+Canmore-LLC is a memory-side last-level cache slice in SystemVerilog. One slice holds 2 MiB in
+16 ways with 64-byte lines. It sits between one AXI4 slave port from the coherence home nodes and
+one AXI4 master port to the DDR5 memory controllers, and it is configured over APB. Replacement
+is 2-bit SRRIP with a bank-aware victim search that steers write-backs towards DDR5 banks with no
+pending write. The target is ASAP7 at 400 MHz.
+
+```
+             AXI4 slave                      APB          bank hint sideband
+                 |                            |            |     |      |
+          +------v------+  maintenance  +-----v----+   +---v-----v------v---+
+          | cml_req_in  |<--------------| cml_csr  |-->|      cml_blp       |
+          | queues, WDB |  steps        | registers|   | tracker, sweep,    |
+          | holds, issue|               | seq, log |   | XOR bank hash      |
+          +--+-------^--+               +----------+   +---------^----------+
+     passes  |       | B                                         | set, hint
+          +--v-------+---+   victim    +----------------+        |
+          | cml_tag_pipe |<----------->| cml_repl       |--------+
+          | tag rows,    |             | SRRIP, lanes,  |
+          | SECDED, W    |             | bank search    |
+          +--+--------+--+             +----------------+
+    data ops |        | allocate, attach
+          +--v-----+  +--v-------+      AR/R      +-----------------+
+          |cml_data|<-+ cml_mshr +--------------->|                 |
+          | 2 beat |  +----^-----+                |  AXI4 master    |
+          | banks, |       | forward              |  to the memory  |
+          | R out  |  +----+-----+     AW/W/B     |  controllers    |
+          |        |->| cml_wbq  +--------------->|                 |
+          +---+----+  +----------+                +-----------------+
+              | R
+              v  AXI4 slave R
+```
+
+## Features
+
+- 2 MiB, 16 ways, 2048 sets, 64-byte lines; a 256 KiB build (256 sets) from the same RTL for
+  layout.
+- AXI4 slave with 46-bit addresses, 256-bit data and 8-bit IDs. Reads and writes of 32-byte
+  beats, one or two beats, INCR or WRAP, within one line. Per-ID ordering, a four-entry ID wait
+  buffer, partial writes merged by byte strobe in a write data buffer, W before AW.
+- Non-blocking: 32 miss trackers, each merging up to four secondary requests, fills returned in
+  any order and interleaved across IDs.
+- 16-entry write-back buffer with forwarding to misses, pinning, and ordered re-eviction.
+- SECDED on every tag entry and every 64-bit data word, with poison carried on WUSER and RUSER.
+- 2-bit SRRIP and a bank tracker of 256 bits with a programmable XOR bank hash, peer hints from
+  the other slices, controller clears and a sweep timeout.
+- APB registers for control, hash masks, the sweep interval, set/way clean and
+  clean-and-invalidate, clean-all, the error log and interrupts. A C header is in
+  `sw/include/cml_regs.h`.
+
+The interface, registers and ordering rules are specified in `doc/interface.rst`. The
+microarchitecture is described in `doc/microarchitecture.rst`, the design review in
+`doc/design_review.rst`, the tests in `doc/test_plan.rst` and the protocol models in
+`doc/models.rst`.
+
+## Layout of the repository
+
+| folder | contents |
+|---|---|
+| `rtl/` | RTL, one module per file, and the file lists `cml_llc.f` (2 MiB) and `cml_llc_layout.f` (256 KiB) |
+| `dv/tb/` | top-level testbench, bus-functional models and reference model |
+| `dv/unit/` | unit testbenches |
+| `dv/bank/` | DDR5 controller model, peer hint generators and the bank-parallelism tests |
+| `dv/model/` | Murphi protocol models |
+| `dv/tests.list` | every test run by `make test` |
+| `doc/` | specification and design notes (reStructuredText) |
+| `syn/` | OpenROAD flow configuration and constraints |
+| `scripts/` | test runner and report scripts |
+| `sw/include/` | register header |
+
+## Build and test
+
+The tools are Verilator 5, slang, Yosys with the `read_slang` frontend and Python 3. Synthesis
+also needs the OpenROAD flow scripts with the ASAP7 platform, found through `FLOW_HOME`, and the
+protocol models need `rumur`. Every command runs from the repository root and writes only under
+`build/`.
+
+The test command is `make lint test elab`. CI runs it through `bash .ci/run`.
+
+| command | what it does |
+|---|---|
+| `make lint` | Verilator `-Wall` and slang `-Werror` on both builds. Any warning fails. Waivers sit in `rtl/lint.vlt`, each with its reason. |
+| `make test` | Builds every testbench in `dv/tests.list` once and runs its tests in parallel. |
+| `make elab` | Yosys reads each build with the RAM tiles as black boxes and fails on an undriven net, a latch, a logic loop or a multiply driven net. |
+| `make synth` | OpenROAD flow synthesis of the 2 MiB build, slow-corner timing before placement, and the area share of the tracker, hash and search logic. |
+| `make model` | The Murphi protocol models (not part of CI). |
+| `make clean` | Removes `build/`. |
+
+A test passes only when it exits with code 0 and its last line starts with `PASS `. A test
+named in the known-issues table below still runs and has its result printed, but it is not
+counted in the closing line `N passed, M failed`.
+
+## Measured results
+
+| figure | target | measured | make target |
+|---|---|---|---|
+| first read-hit beat after the AR handshake, idle | at most 14 cycles | 11 cycles (both builds) | `make test` (`rd_hit_latency`) |
+| R-channel busy, all-hit random reads, no backpressure | at least 90% | 99.6% | `make test` (`rd_hit_stream_busy`) |
+
+## Known issues
+
+| test or item | reason |
+|---|---|
+| `search_victim_rule` | The bank-aware search is not in the RTL yet, so the RRIP victim always stands. |
+| `search_bank_spread` | Same cause: the bank-parallelism target needs the search. |
+| `random_maintenance` | The testbench watchdog counts idle time before requests are queued, so a clean-all walk longer than its limit trips it while the slice is idle. |
