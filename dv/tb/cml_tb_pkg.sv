@@ -1,0 +1,783 @@
+// Testbench types, memory seeding and the transaction-level reference model of the slice.
+package cml_tb_pkg;
+  import cml_pkg::*;
+
+  typedef logic [LINE_DATA_W-1:0] line_data_t;
+  typedef logic [BEATS*WORDS_PER_BEAT-1:0] line_poison_t;  // one bit per 64-bit word
+
+  localparam int unsigned LINE_WORDS = BEATS * WORDS_PER_BEAT;
+  localparam int unsigned BEAT_BYTES = AXI_DATA_W / 8;
+  localparam int unsigned HASH_MASK_W = 34;  // PA[39:6]
+
+  // REGISTER MAP
+  localparam logic [11:0] REG_ID = 12'h000;
+  localparam logic [11:0] REG_CTRL = 12'h004;
+  localparam logic [11:0] REG_SWEEP = 12'h008;
+  localparam logic [11:0] REG_SETWAY_CTRL = 12'h010;
+  localparam logic [11:0] REG_SETWAY_STATUS = 12'h014;
+  localparam logic [11:0] REG_CLEANALL_CTRL = 12'h018;
+  localparam logic [11:0] REG_CLEANALL_STATUS = 12'h01C;
+  localparam logic [11:0] REG_IRQ_STATUS = 12'h020;
+  localparam logic [11:0] REG_IRQ_ENABLE = 12'h024;
+  localparam logic [11:0] REG_ERR_INFO = 12'h030;
+  localparam logic [11:0] REG_ERR_LINE_LO = 12'h034;
+  localparam logic [11:0] REG_ERR_LINE_HI = 12'h038;
+  localparam logic [11:0] REG_ERR_COUNT = 12'h03C;
+  localparam logic [11:0] REG_HASH_MASK_LO = 12'h040;  // plus 8 x n
+  localparam logic [11:0] REG_HASH_MASK_HI = 12'h044;
+
+  localparam logic [31:0] HASH_MASK_LO_RESET[8] = '{
+      32'h00080800,
+      32'h00101000,
+      32'h00202000,
+      32'h00404000,
+      32'h00808000,
+      32'h01010000,
+      32'h02020000,
+      32'h04040000
+  };
+
+  // RUN CONTROL
+  string test_name = "none";
+  longint cycle_count = 0;
+  int unsigned fail_count = 0;
+
+  function automatic void tb_fail(input string reason);
+    fail_count++;
+    $display("FAIL %s: %s (cycle %0d)", test_name, reason, cycle_count);
+    $fatal(1, "test failed");
+  endfunction
+
+  function automatic void tb_note(input string text);
+    $display("[%0d] %s", cycle_count, text);
+  endfunction
+
+  // String operands keep the shorter text from being padded to the longer one
+  function automatic string pick(input bit condition, input string if_true, input string if_false);
+    if (condition) return if_true;
+    return if_false;
+  endfunction
+
+  bit trace_on = 0;  // +trace
+
+  function automatic void tb_trace(input string text);
+    if (trace_on) $display("[%0d] %s", cycle_count, text);
+  endfunction
+
+  // ADDRESSES
+  // The set field sits at line-address bit INDEX_LSB - 6 and the tag takes every other bit.
+  function automatic line_addr_t tb_line_of(input logic [63:0] tag, input int unsigned set);
+    logic [63:0] low_mask;
+    logic [63:0] line;
+    int unsigned index_pos;
+    index_pos = INDEX_LSB - OFFSET_W;
+    low_mask = (64'd1 << index_pos) - 1;
+    line = ((tag & ~low_mask) << SET_W) | (64'(set) << index_pos) | (tag & low_mask);
+    return line_addr_t'(line);
+  endfunction
+
+  function automatic int unsigned tb_set_of(input line_addr_t line);
+    return int'((64'(line) >> (INDEX_LSB - OFFSET_W)) & 64'(SETS - 1));
+  endfunction
+
+  function automatic logic [ADDR_W-1:0] tb_addr_of(input line_addr_t line);
+    return {line, 6'd0};
+  endfunction
+
+  // MEMORY SEEDING
+  function automatic logic [63:0] mix64(input logic [63:0] value);
+    logic [63:0] x;
+    x = value + 64'h9E3779B97F4A7C15;
+    x = (x ^ (x >> 30)) * 64'hBF58476D1CE4E5B9;
+    x = (x ^ (x >> 27)) * 64'h94D049BB133111EB;
+    return x ^ (x >> 31);
+  endfunction
+
+  function automatic line_data_t mem_seed_line(input line_addr_t line, input int unsigned seed);
+    line_data_t data;
+    for (int word = 0; word < LINE_WORDS; word++) begin
+      data[64*word+:64] = mix64(64'({line, 3'(word)}) ^ {32'(seed), 32'h5A5A_0000});
+    end
+    return data;
+  endfunction
+
+  function automatic logic [63:0] rand64();
+    return {$urandom(), $urandom()};
+  endfunction
+
+  function automatic logic [AXI_DATA_W-1:0] rand_beat();
+    logic [AXI_DATA_W-1:0] beat;
+    for (int i = 0; i < AXI_DATA_W / 32; i++) beat[32*i+:32] = $urandom();
+    return beat;
+  endfunction
+
+  // BANK HASH
+  function automatic logic [BANK_W-1:0] bank_of(input line_addr_t line,
+                                                input logic [HASH_MASK_W-1:0] masks[8]);
+    logic [BANK_W-1:0] bank;
+    for (int b = 0; b < BANK_W; b++) bank[b] = ^(line[HASH_MASK_W-1:0] & masks[b]);
+    return bank;
+  endfunction
+
+  // AXI TRANSACTION
+  class cml_axi_txn;
+    static int unsigned next_serial = 1;
+    int unsigned serial;
+    bit is_write;
+    axi_id_t id;
+    logic [ADDR_W-1:0] addr;
+    logic [LEN_W-1:0] len;
+    logic [2:0] size;
+    logic [1:0] burst;
+    logic lock;
+    logic [3:0] cache;
+    logic [2:0] prot;
+    logic [AXI_DATA_W-1:0] wdata[$];
+    logic [STRB_W-1:0] wstrb[$];
+    logic [AXI_DATA_W-1:0] rdata[$];
+    logic [1:0] rresp[$];
+    logic [1:0] bresp;
+    longint t_queue;
+    longint t_offer;  // first edge at which the slave could take the address
+    longint t_addr;
+    longint t_wlast;
+    longint t_accept;
+    longint t_first;
+    longint t_last;
+    bit addr_done;
+    bit data_done;
+    bit done;
+    bit aborted;
+    int w_sent;
+    int version;  // version this write created, -1 for none
+    bit checked;
+
+    function new();
+      serial = next_serial++;
+      size = AXI_SIZE_32B;
+      burst = BURST_INCR;
+      len = 0;
+      lock = 0;
+      cache = 4'b0011;
+      prot = 3'b000;
+      t_queue = -1;
+      t_addr = -1;
+      t_wlast = -1;
+      t_accept = -1;
+      t_first = -1;
+      t_last = -1;
+      version = -1;
+    endfunction
+
+    function line_addr_t line();
+      return addr[ADDR_W-1:OFFSET_W];
+    endfunction
+
+    function string describe();
+      return $sformatf(
+          "%s #%0d id=%02h addr=%012h len=%0d size=%0d burst=%0d",
+          pick(
+              is_write, "write", "read"
+          ),
+          serial,
+          id,
+          addr,
+          len,
+          size,
+          burst
+      );
+    endfunction
+  endclass
+
+  // MASTER-PORT RECORDS
+  class cml_mem_rd;
+    int id;
+    line_addr_t line;
+    longint t_ar;
+    longint t_ready;
+    longint t_first;
+    longint t_done;
+    int beat;
+    line_data_t data;
+    line_poison_t poison;
+    logic [1:0] err_beats;
+  endclass
+
+  class cml_wb_rec;
+    int id;
+    line_addr_t line;
+    line_data_t data;
+    line_poison_t poison;
+    longint t_aw;
+    longint t_w;
+    longint t_ready;
+    longint t_b;
+    logic [1:0] bresp;
+    bit have_aw;
+    int beats;
+    function new();
+      t_aw  = -1;
+      t_w   = -1;
+      t_b   = -1;
+      beats = 0;
+    endfunction
+  endclass
+
+  // SUPPORTED SHAPES
+  function automatic bit txn_supported(input cml_axi_txn t);
+    if (t.size != AXI_SIZE_32B) return 0;
+    if (t.burst != BURST_INCR && t.burst != BURST_WRAP) return 0;
+    if (t.len > 1) return 0;
+    if (t.burst == BURST_WRAP && (t.len != 1 || t.addr[4:0] != 0)) return 0;
+    if (t.burst == BURST_INCR && t.len == 1 && t.addr[5]) return 0;
+    return 1;
+  endfunction
+
+  // Line half carried by beat i of a supported burst.
+  function automatic int txn_half(input cml_axi_txn t, input int beat);
+    return (int'(t.addr[5]) + beat) % 2;
+  endfunction
+
+  function automatic bit txn_full_line(input cml_axi_txn t);
+    logic [63:0] covered;
+    covered = '0;
+    for (int i = 0; i <= int'(t.len); i++) begin
+      if (txn_half(t, i) == 0) covered[31:0] |= t.wstrb[i];
+      else covered[63:32] |= t.wstrb[i];
+    end
+    return &covered;
+  endfunction
+
+  // REFERENCE MODEL
+  typedef struct {
+    line_data_t   data;
+    line_poison_t poison;
+    longint       t_accept;  // AW and last W both taken, -1 for the base
+    longint       t_b;       // B handshake, -1 while pending
+    int unsigned  serial;
+  } version_t;
+
+  class cml_line_hist;
+    version_t ver[$];
+    int wb_last;  // newest version known to be in memory
+    longint floor_t[$];  // B handshakes, in time order
+    int floor_v[$];
+    function new(input line_data_t data, input line_poison_t poison);
+      version_t base;
+      base.data = data;
+      base.poison = poison;
+      base.t_accept = -1;
+      base.t_b = -1;
+      base.serial = 0;
+      ver.push_back(base);
+      wb_last = 0;
+    endfunction
+  endclass
+
+  typedef struct {
+    line_addr_t line;
+    int version;
+    logic [BANK_W-1:0] bank;
+    bit any_order;
+  } expected_wb_t;
+
+  typedef struct {
+    bit miss;
+    bit expect_ar;
+    bit in_wbq;
+    int victim_way;
+  } seq_prediction_t;
+
+  class cml_ref_model;
+    cml_line_hist lines[line_addr_t];
+    int id_floor[string];  // same ARID reads never see a shorter prefix
+
+    // Victim prediction, valid while requests are issued one at a time.
+    bit seq_mode;
+    bit search_enable;
+    logic [HASH_MASK_W-1:0] masks[8];
+    line_addr_t tag_line[SETS][WAYS];
+    logic [1:0] state[SETS][WAYS];
+    logic [1:0] rrpv[SETS][WAYS];
+    int mru[SETS];
+    bit tracker[BANKS];
+    logic [5:0] last_key;
+    expected_wb_t exp_wb[$];
+    int wbq_pending[line_addr_t];  // write-backs selected and not yet answered with B
+    int wb_in_flight[line_addr_t];  // write-backs seen on W and not yet answered with B
+    longint wbq_last_b[line_addr_t];
+    logic [BANK_W-1:0] exp_hint[$];
+
+    // Statistics
+    int unsigned reads_checked;
+    int unsigned writes_checked;
+    int unsigned wbs_checked;
+    int unsigned unsupported_checked;
+    int unsigned slverr_beats;
+    int unsigned seq_hits;
+    int unsigned seq_misses;
+    int unsigned seq_dirty_victims;
+
+    function new();
+      reset();
+    endfunction
+
+    // State after reset and initialization. Memory keeps its contents, so every line
+    // restarts from the memory image on its next touch.
+    function void reset();
+      lines.delete();
+      id_floor.delete();
+      exp_wb.delete();
+      wbq_pending.delete();
+      wb_in_flight.delete();
+      wbq_last_b.delete();
+      exp_hint.delete();
+      for (int s = 0; s < SETS; s++) begin
+        for (int w = 0; w < WAYS; w++) begin
+          tag_line[s][w] = '0;
+          state[s][w] = LINE_INVALID;
+          rrpv[s][w] = 2'd3;
+        end
+        mru[s] = 0;
+      end
+      for (int b = 0; b < BANKS; b++) tracker[b] = 0;
+      last_key = '0;
+      search_enable = 1;
+      for (int n = 0; n < 8; n++) masks[n] = {2'b00, HASH_MASK_LO_RESET[n]};
+    endfunction
+
+    function bit known(input line_addr_t line);
+      return lines.exists(line);
+    endfunction
+
+    function void touch(input line_addr_t line, input line_data_t data, input line_poison_t poison);
+      if (!lines.exists(line)) lines[line] = new(data, poison);
+    endfunction
+
+    function version_t newest(input line_addr_t line);
+      return lines[line].ver[$];
+    endfunction
+
+    // WRITES
+    function void write_accepted(input cml_axi_txn t);
+      cml_line_hist hist;
+      version_t next;
+      int half;
+      if (!txn_supported(t)) return;
+      hist = lines[t.line()];
+      next = hist.ver[$];
+      for (int i = 0; i <= int'(t.len); i++) begin
+        half = txn_half(t, i);
+        for (int byte_index = 0; byte_index < BEAT_BYTES; byte_index++) begin
+          if (t.wstrb[i][byte_index]) begin
+            next.data[half*AXI_DATA_W+8*byte_index+:8] = t.wdata[i][8*byte_index+:8];
+          end
+        end
+        for (int word = 0; word < WORDS_PER_BEAT; word++) begin
+          if (&t.wstrb[i][8*word+:8]) next.poison[half*WORDS_PER_BEAT+word] = 1'b0;
+        end
+      end
+      next.t_accept = t.t_accept;
+      next.t_b = -1;
+      next.serial = t.serial;
+      hist.ver.push_back(next);
+      t.version = hist.ver.size() - 1;
+    endfunction
+
+    function void check_write_done(input cml_axi_txn t);
+      cml_line_hist hist;
+      writes_checked++;
+      if (!txn_supported(t)) begin
+        unsupported_checked++;
+        if (t.bresp != RESP_SLVERR) begin
+          tb_fail($sformatf(
+                  "%s: unsupported write answered BRESP %0d, expected SLVERR", t.describe(), t.bresp
+                  ));
+        end
+        return;
+      end
+      if (t.bresp != RESP_OKAY) begin
+        tb_fail($sformatf("%s: BRESP %0d, expected OKAY", t.describe(), t.bresp));
+      end
+      if (t.version < 0) tb_fail($sformatf("%s: B before the write was taken", t.describe()));
+      hist = lines[t.line()];
+      hist.ver[t.version].t_b = t.t_last;
+      hist.floor_t.push_back(t.t_last);
+      hist.floor_v.push_back(t.version);
+    endfunction
+
+    // READS
+    function bit version_matches(input cml_axi_txn t, input version_t v, output string why);
+      int half;
+      logic [3:0] poison;
+      for (int i = 0; i <= int'(t.len); i++) begin
+        half   = txn_half(t, i);
+        poison = v.poison[half*WORDS_PER_BEAT+:WORDS_PER_BEAT];
+        if (t.rresp[i] == RESP_OKAY) begin
+          if (poison != 0) begin
+            why = $sformatf("beat %0d OKAY but words %b of half %0d are poisoned", i, poison, half);
+            return 0;
+          end
+          if (t.rdata[i] !== v.data[half*AXI_DATA_W+:AXI_DATA_W]) begin
+            why = $sformatf(
+                "beat %0d (half %0d) data %064h expected %064h",
+                i,
+                half,
+                t.rdata[i],
+                v.data[half*AXI_DATA_W+:AXI_DATA_W]
+            );
+            return 0;
+          end
+        end else begin
+          if (poison == 0) begin
+            why = $sformatf("beat %0d SLVERR but half %0d has no poisoned word", i, half);
+            return 0;
+          end
+        end
+      end
+      return 1;
+    endfunction
+
+    function void check_read_done(input cml_axi_txn t);
+      cml_line_hist hist;
+      int low;
+      int high;
+      int found;
+      string why;
+      string first_why;
+      string key;
+      reads_checked++;
+      if (t.rdata.size() != int'(t.len) + 1) begin
+        tb_fail($sformatf(
+                "%s: %0d beats, expected %0d", t.describe(), t.rdata.size(), int'(t.len) + 1));
+      end
+      for (int i = 0; i <= int'(t.len); i++) begin
+        if (t.rresp[i] == RESP_EXOKAY || t.rresp[i] == RESP_DECERR) begin
+          tb_fail($sformatf("%s: beat %0d RRESP %0d", t.describe(), i, t.rresp[i]));
+        end
+        if (t.rresp[i] == RESP_SLVERR) slverr_beats++;
+      end
+      if (!txn_supported(t)) begin
+        unsupported_checked++;
+        for (int i = 0; i <= int'(t.len); i++) begin
+          if (t.rresp[i] != RESP_SLVERR || t.rdata[i] !== '0) begin
+            tb_fail($sformatf(
+                    "%s: unsupported read beat %0d RRESP %0d data %0h",
+                    t.describe(),
+                    i,
+                    t.rresp[i],
+                    t.rdata[i]
+                    ));
+          end
+        end
+        return;
+      end
+      hist = lines[t.line()];
+
+      // Prefix envelope
+      low  = 0;
+      for (int i = 0; i < hist.floor_t.size(); i++) begin
+        if (hist.floor_t[i] < t.t_addr && hist.floor_v[i] > low) low = hist.floor_v[i];
+      end
+      key = $sformatf("%0h_%0h", t.id, t.line());
+      if (id_floor.exists(key) && id_floor[key] > low) low = id_floor[key];
+      high = 0;
+      for (int k = hist.ver.size() - 1; k > 0; k--) begin
+        if (hist.ver[k].t_accept <= t.t_first) begin
+          high = k;
+          break;
+        end
+      end
+      found = -1;
+      first_why = "";
+      for (int k = low; k <= high; k++) begin
+        if (version_matches(t, hist.ver[k], why)) begin
+          found = k;
+          break;
+        end
+        if (first_why == "") first_why = $sformatf("version %0d: %s", k, why);
+        else if (k == high) first_why = {first_why, $sformatf("; version %0d: %s", k, why)};
+      end
+      if (found < 0) begin
+        tb_fail($sformatf(
+                "%s: data outside the allowed prefixes %0d..%0d (AR %0d, first R %0d): %s",
+                t.describe(),
+                low,
+                high,
+                t.t_addr,
+                t.t_first,
+                first_why
+                ));
+      end
+      id_floor[key] = found;
+    endfunction
+
+    // WRITE-BACKS
+    function bit same_content(input cml_wb_rec r, input version_t v);
+      if (r.poison != v.poison) return 0;
+      for (int w = 0; w < LINE_WORDS; w++) begin
+        if (!v.poison[w] && r.data[64*w+:64] !== v.data[64*w+:64]) return 0;
+      end
+      return 1;
+    endfunction
+
+    function void check_writeback(input cml_wb_rec r);
+      cml_line_hist hist;
+      int high;
+      int found;
+      longint t_sent;
+      wbs_checked++;
+      if (!lines.exists(r.line)) begin
+        tb_fail($sformatf("write-back of line %010h, which was never touched", r.line));
+      end
+      hist   = lines[r.line];
+      t_sent = (r.t_aw > r.t_w) ? r.t_aw : r.t_w;
+      high   = 0;
+      for (int k = hist.ver.size() - 1; k > 0; k--) begin
+        if (hist.ver[k].t_accept <= t_sent) begin
+          high = k;
+          break;
+        end
+      end
+      found = -1;
+      for (int k = hist.wb_last + 1; k <= high; k++) begin
+        if (same_content(r, hist.ver[k])) begin
+          found = k;
+          break;
+        end
+      end
+      if (found < 0) begin
+        tb_fail($sformatf(
+                "write-back of line %010h (AWID %0d, AW %0d) matches no version newer than %0d and not after %0d; newest data %0128h poison %b, sent %0128h poison %b",
+                r.line,
+                r.id,
+                r.t_aw,
+                hist.wb_last,
+                high,
+                hist.ver[high].data,
+                hist.ver[high].poison,
+                r.data,
+                r.poison
+                ));
+      end
+      hist.wb_last = found;
+      if (!wb_in_flight.exists(r.line)) wb_in_flight[r.line] = 0;
+      wb_in_flight[r.line]++;
+
+      if (seq_mode) begin
+        int slot;
+        slot = -1;
+        // Younger write-backs may pass one that waits for an older write-back of its line.
+        for (int i = 0; i < exp_wb.size(); i++) begin
+          if (exp_wb[i].line == r.line) begin
+            slot = i;
+            break;
+          end
+          if (!exp_wb[i].any_order && !line_waiting(exp_wb[i].line, i)) break;
+        end
+        if (slot < 0) begin
+          tb_fail($sformatf(
+                  "write-back of line %010h not predicted; next predicted %s",
+                  r.line,
+                  (exp_wb.size() > 0) ? $sformatf(
+                      "%010h", exp_wb[0].line
+                  ) : "none"
+                  ));
+        end
+        // Versions with equal content (a write with no strobe set) are not told apart.
+        if (!same_content(r, hist.ver[exp_wb[slot].version])) begin
+          tb_fail($sformatf(
+                  "write-back of line %010h carries version %0d, predicted %0d",
+                  r.line,
+                  found,
+                  exp_wb[slot].version
+                  ));
+        end
+        hist.wb_last = exp_wb[slot].version;
+        exp_wb.delete(slot);
+      end
+    endfunction
+
+    function bit line_waiting(input line_addr_t line, input int first_index);
+      if (wb_in_flight.exists(line) && wb_in_flight[line] > 0) return 1;
+      for (int i = 0; i < first_index; i++) if (exp_wb[i].line == line) return 1;
+      return 0;
+    endfunction
+
+    function void writeback_answered(input cml_wb_rec r);
+      if (wbq_pending.exists(r.line) && wbq_pending[r.line] > 0) wbq_pending[r.line]--;
+      if (wb_in_flight.exists(r.line) && wb_in_flight[r.line] > 0) wb_in_flight[r.line]--;
+      wbq_last_b[r.line] = r.t_b;
+    endfunction
+
+    // MEMORY IMAGE
+    function void check_memory(input line_addr_t line, input line_data_t data,
+                               input line_poison_t poison);
+      version_t v;
+      v = lines[line].ver[$];
+      if (poison != v.poison) begin
+        tb_fail($sformatf("memory line %010h poison %b, expected %b", line, poison, v.poison));
+      end
+      for (int w = 0; w < LINE_WORDS; w++) begin
+        if (!v.poison[w] && data[64*w+:64] !== v.data[64*w+:64]) begin
+          tb_fail($sformatf(
+                  "memory line %010h word %0d is %016h, newest data is %016h",
+                  line,
+                  w,
+                  data[64*w+:64],
+                  v.data[64*w+:64]
+                  ));
+        end
+      end
+    endfunction
+
+    // Memory after a clean-all must hold a prefix that covers every write answered before GO.
+    function void check_memory_floor(input line_addr_t line, input longint t_go,
+                                     input line_data_t data, input line_poison_t poison);
+      cml_line_hist hist;
+      int floor;
+      bit same;
+      hist  = lines[line];
+      floor = 0;
+      foreach (hist.floor_t[i]) begin
+        if (hist.floor_t[i] < t_go && hist.floor_v[i] > floor) floor = hist.floor_v[i];
+      end
+      for (int k = hist.ver.size() - 1; k >= floor; k--) begin
+        same = (poison == hist.ver[k].poison);
+        for (int w = 0; w < LINE_WORDS; w++) begin
+          if (!hist.ver[k].poison[w] && data[64*w+:64] !== hist.ver[k].data[64*w+:64]) same = 0;
+        end
+        if (same) return;
+      end
+      tb_fail($sformatf(
+              "after clean-all, memory line %010h holds none of versions %0d..%0d (writes answered before GO must be in memory)",
+              line,
+              floor,
+              hist.ver.size() - 1
+              ));
+    endfunction
+
+    // VICTIM PREDICTION
+    function logic [BANK_W-1:0] bank(input line_addr_t line);
+      return bank_of(line, masks);
+    endfunction
+
+    function int find_way(input int set, input line_addr_t line);
+      for (int w = 0; w < WAYS; w++) begin
+        if (state[set][w] != LINE_INVALID && tag_line[set][w] == line) return w;
+      end
+      return -1;
+    endfunction
+
+    function int choose_victim(input int set);
+      int victim;
+      int top;
+      logic [BANK_W-1:0] victim_bank;
+      int best;
+      logic [BANK_W-1:0] way_bank;
+      bit best_other_key;
+      bit other_key;
+      for (int w = 0; w < WAYS; w++) if (state[set][w] == LINE_INVALID) return w;
+      top = 0;
+      for (int w = 0; w < WAYS; w++) if (int'(rrpv[set][w]) > top) top = int'(rrpv[set][w]);
+      for (int w = 0; w < WAYS; w++) rrpv[set][w] = 2'(int'(rrpv[set][w]) + 3 - top);
+      victim = -1;
+      for (int w = 0; w < WAYS; w++) begin
+        if (rrpv[set][w] == 3) begin
+          victim = w;
+          break;
+        end
+      end
+      if (!search_enable) return victim;
+      victim_bank = bank(tag_line[set][victim]);
+      if (state[set][victim] == LINE_DIRTY && !tracker[victim_bank]) return victim;
+
+      best = -1;
+      best_other_key = 0;
+      for (int w = 0; w < WAYS; w++) begin
+        if (state[set][w] != LINE_DIRTY || w == mru[set]) continue;
+        way_bank = bank(tag_line[set][w]);
+        if (tracker[way_bank]) continue;
+        other_key = (way_bank[7:2] != last_key);
+        if (best < 0 || rrpv[set][w] > rrpv[set][best] ||
+            (rrpv[set][w] == rrpv[set][best] && other_key && !best_other_key)) begin
+          best = w;
+          best_other_key = other_key;
+        end
+      end
+      return (best >= 0) ? best : victim;
+    endfunction
+
+    function void select_writeback(input int set, input int way, input bit any_order);
+      expected_wb_t entry;
+      entry.line = tag_line[set][way];
+      entry.version = lines[entry.line].ver.size() - 1;
+      entry.bank = bank(entry.line);
+      entry.any_order = any_order;
+      exp_wb.push_back(entry);
+      exp_hint.push_back(entry.bank);
+      tracker[entry.bank] = 1;
+      last_key = entry.bank[7:2];
+      if (!wbq_pending.exists(entry.line)) wbq_pending[entry.line] = 0;
+      wbq_pending[entry.line]++;
+      seq_dirty_victims++;
+    endfunction
+
+    // Applies one supported request to the tag state and says what the master port must show.
+    function seq_prediction_t seq_access(input cml_axi_txn t);
+      seq_prediction_t p;
+      line_addr_t line;
+      int set;
+      int way;
+      bit full;
+      p = '{default: 0};
+      p.victim_way = -1;
+      if (!txn_supported(t)) return p;
+      line = t.line();
+      set  = tb_set_of(line);
+      full = t.is_write && txn_full_line(t);
+      way  = find_way(set, line);
+      if (way >= 0) begin
+        seq_hits++;
+        rrpv[set][way] = 0;
+        mru[set] = way;
+        if (t.is_write) state[set][way] = LINE_DIRTY;
+        return p;
+      end
+      seq_misses++;
+      p.miss = 1;
+      way = choose_victim(set);
+      p.victim_way = way;
+      if (state[set][way] == LINE_DIRTY) begin
+        select_writeback(set, way, 0);
+      end
+      tag_line[set][way] = line;
+      state[set][way] = t.is_write ? LINE_DIRTY : LINE_CLEAN;
+      rrpv[set][way] = 2;
+      mru[set] = way;
+      p.in_wbq = wbq_pending.exists(line) && wbq_pending[line] > 0;
+      p.expect_ar = !full && !p.in_wbq;
+      return p;
+    endfunction
+
+    // Maintenance step on one way, as the set/way operation and the clean-all walk do it.
+    function void seq_maintain(input int set, input int way, input bit invalidate,
+                               input bit any_order);
+      if (state[set][way] == LINE_DIRTY) select_writeback(set, way, any_order);
+      if (state[set][way] != LINE_INVALID) state[set][way] = invalidate ? LINE_INVALID : LINE_CLEAN;
+    endfunction
+
+    function void seq_clean_all();
+      for (int s = 0; s < SETS; s++) for (int w = 0; w < WAYS; w++) seq_maintain(s, w, 0, 0);
+    endfunction
+
+    function int dirty_lines();
+      int count;
+      count = 0;
+      for (int s = 0; s < SETS; s++)
+      for (int w = 0; w < WAYS; w++) if (state[s][w] == LINE_DIRTY) count++;
+      return count;
+    endfunction
+  endclass
+
+endpackage

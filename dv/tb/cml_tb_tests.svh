@@ -1,0 +1,2323 @@
+// Shared tasks and tests, as class methods so that each is compiled once rather than inlined.
+class cml_tb_runner;
+
+  // STROBE PATTERNS
+  localparam int STRB_FULL = 0;
+  localparam int STRB_RANDOM = 1;
+  localparam int STRB_NONE = 2;
+  localparam int STRB_WORDS = 3;
+
+  // ADDRESSES
+  function line_addr_t line_at(input int unsigned set, input int unsigned k);
+    return tb_line_of((tag_high << 12) | 64'(k), set % SETS);
+  endfunction
+
+  function int unsigned set_at(input int unsigned i);
+    return (set_base + i * 37) % SETS;
+  endfunction
+
+  function axi_id_t rand_id();
+    return axi_id_t'($urandom());
+  endfunction
+
+  // TRANSACTIONS
+  function cml_axi_txn read_txn(input line_addr_t line, input int half, input int len,
+                                input logic [1:0] burst, input axi_id_t id);
+    cml_axi_txn t;
+    t = new();
+    t.is_write = 0;
+    t.id = id;
+    t.addr = tb_addr_of(line) | (ADDR_W'(half) << 5);
+    t.len = LEN_W'(len);
+    t.burst = burst;
+    return t;
+  endfunction
+
+  function logic [STRB_W-1:0] strobe(input int kind);
+    logic [STRB_W-1:0] mask;
+    case (kind)
+      STRB_FULL: mask = '1;
+      STRB_NONE: mask = '0;
+      STRB_WORDS: begin
+        mask = '0;
+        for (int w = 0; w < WORDS_PER_BEAT; w++) if ($urandom_range(1) == 1) mask[8*w+:8] = 8'hFF;
+      end
+      default:   mask = STRB_W'($urandom());
+    endcase
+    return mask;
+  endfunction
+
+  function void fill_beats(input cml_axi_txn t, input int kind);
+    logic [STRB_W-1:0] mask;
+    t.wdata.delete();
+    t.wstrb.delete();
+    for (int i = 0; i <= int'(t.len); i++) begin
+      mask = strobe(kind);
+      // Bytes below an unaligned start address are not strobed, as AXI requires.
+      if (i == 0 && t.burst == BURST_INCR) mask &= ~((STRB_W'(1) << t.addr[4:0]) - 1);
+      t.wdata.push_back(rand_beat());
+      t.wstrb.push_back(mask);
+    end
+  endfunction
+
+  function cml_axi_txn write_txn(input line_addr_t line, input int half, input int len,
+                                 input logic [1:0] burst, input axi_id_t id, input int kind);
+    cml_axi_txn t;
+    t = read_txn(line, half, len, burst, id);
+    t.is_write = 1;
+    fill_beats(t, kind);
+    return t;
+  endfunction
+
+  localparam int UNSUPPORTED_KINDS = 13;
+
+  function void make_unsupported(input cml_axi_txn t, input int kind);
+    t.addr[5:0] = '0;
+    t.size = AXI_SIZE_32B;
+    t.burst = BURST_INCR;
+    case (kind)
+      0: begin
+        t.size = 3'd4;
+        t.len  = 0;
+      end
+      1: begin
+        t.size = 3'd3;
+        t.len  = 1;
+      end
+      2: begin
+        t.size = 3'd6;
+        t.len  = 0;
+      end
+      3: begin
+        t.burst = BURST_FIXED;
+        t.len   = 0;
+      end
+      4: begin
+        t.burst = 2'd3;
+        t.len   = 0;
+      end
+      5: t.len = 2;
+      6: t.len = 3;
+      7: t.len = 7;
+      8: begin
+        t.burst = BURST_WRAP;
+        t.len   = 0;
+      end
+      9: begin
+        t.burst = BURST_WRAP;
+        t.len = 1;
+        t.addr[4:0] = 5'd8;
+      end
+      10: begin
+        t.burst = BURST_WRAP;
+        t.len   = 3;
+      end
+      11: begin
+        t.len = 1;
+        t.addr[5] = 1'b1;
+      end
+      default: t.len = 15;
+    endcase
+  endfunction
+
+  // Random request of a supported shape, or of an unsupported one.
+  function cml_axi_txn random_txn(input line_addr_t line, input bit write, input bit unsupported,
+                                  input axi_id_t id);
+    cml_axi_txn t;
+    int pick;
+    t = read_txn(line, 0, 1, BURST_INCR, id);
+    t.is_write = write;
+    t.lock = ($urandom_range(9) == 0);
+    t.cache = 4'($urandom());
+    t.prot = 3'($urandom());
+    if (unsupported) begin
+      make_unsupported(t, $urandom_range(UNSUPPORTED_KINDS - 1));
+    end else begin
+      case ($urandom_range(
+          2
+      ))
+        0: begin
+          t.burst = BURST_INCR;
+          t.len = 1;
+          t.addr[4:0] = ($urandom_range(3) == 0) ? 5'($urandom()) : 5'd0;
+        end
+        1: begin
+          t.burst = BURST_WRAP;
+          t.len = 1;
+          t.addr[5] = 1'($urandom());
+        end
+        default: begin
+          t.burst = BURST_INCR;
+          t.len = 0;
+          t.addr[5] = 1'($urandom());
+          t.addr[4:0] = ($urandom_range(3) == 0) ? 5'($urandom()) : 5'd0;
+        end
+      endcase
+    end
+    if (write) begin
+      pick = $urandom_range(99);
+      fill_beats(t,
+                 (pick < 40) ? STRB_FULL : (pick < 80) ? STRB_RANDOM : (pick < 95) ? STRB_WORDS :
+                                                                                 STRB_NONE);
+    end
+    return t;
+  endfunction
+
+  // ISSUE AND WAIT
+  task issue(input cml_axi_txn t);
+    line_addr_t line;
+    line = t.line();
+    if (!model.known(line)) model.touch(line, u_mem.peek_data(line), u_mem.peek_poison(line));
+    u_axi.push(t);
+  endtask
+
+  task wait_txn(input cml_axi_txn t);
+    while (!(t.checked || t.aborted)) @(posedge clk);
+  endtask
+
+  task wait_all(input cml_axi_txn list[$]);
+    foreach (list[i]) wait_txn(list[i]);
+  endtask
+
+  task throttle(input int unsigned limit);
+    while (u_axi.pending() >= limit) @(posedge clk);
+  endtask
+
+  // Waits until no fill is outstanding and the trackers have had time to finish.
+  task settle();
+    repeat (4) @(posedge clk);
+    while (u_mem.rd_list.size() > 0) @(posedge clk);
+    repeat (24) @(posedge clk);
+    @(negedge clk);
+  endtask
+
+  task drain(input longint limit = 400000);
+    longint start;
+    int quiet;
+    start = cycle_count;
+    quiet = 0;
+    while (quiet < 64) begin
+      @(posedge clk);
+      if (u_axi.pending() == 0 && u_mem.idle()) quiet++;
+      else quiet = 0;
+      if (cycle_count - start > limit) begin
+        tb_fail($sformatf(
+                "traffic did not drain in %0d cycles (%0d slave requests, memory idle %0d)",
+                limit,
+                u_axi.pending(),
+                u_mem.idle()
+                ));
+      end
+    end
+    @(negedge clk);
+    if (model.seq_mode && model.exp_wb.size() > 0) begin
+      tb_fail($sformatf(
+              "predicted write-back of line %010h never arrived (%0d missing)",
+              model.exp_wb[0].line,
+              model.exp_wb.size()
+              ));
+    end
+  endtask
+
+  // One request at a time, with the victim, the write-back and the AR predicted.
+  task seq(input cml_axi_txn t);
+    seq_prediction_t p;
+    line_addr_t line;
+    int ar_base;
+    int ar_seen;
+    int need;
+    line = t.line();
+    if (!model.known(line)) model.touch(line, u_mem.peek_data(line), u_mem.peek_poison(line));
+    p = model.seq_access(t);
+    ar_base = u_mem.ar_log.size();
+    u_axi.push(t);
+    wait_txn(t);
+    settle();
+    ar_seen = u_mem.ar_log.size() - ar_base;
+    for (int i = ar_base; i < u_mem.ar_log.size(); i++) begin
+      if (u_mem.ar_log[i].line != line) begin
+        tb_fail($sformatf("%s: unexpected AR for line %010h", t.describe(), u_mem.ar_log[i].line));
+      end
+    end
+    if (p.in_wbq) need = (model.wbq_pending.exists(line) && model.wbq_pending[line] > 0) ? 0 : -1;
+    else need = int'(p.expect_ar);
+    if (ar_seen > 1 || (need >= 0 && ar_seen != need)) begin
+      tb_fail($sformatf(
+              "%s: %0d ARs on the master port, predicted %0d (%s, line in WBQ %0d)",
+              t.describe(),
+              ar_seen,
+              need,
+              pick(
+                  p.miss, "miss", "hit"
+              ),
+              p.in_wbq
+              ));
+    end
+  endtask
+
+  // REGISTERS
+  task reg_write(input logic [11:0] addr, input logic [31:0] data);
+    logic [31:0] rdata;
+    bit err;
+    u_apb.access(1, addr, data, rdata, err);
+    if (err) tb_fail($sformatf("APB write of %08h to %03h got PSLVERR", data, addr));
+  endtask
+
+  task reg_read(input logic [11:0] addr, output logic [31:0] data);
+    bit err;
+    u_apb.access(0, addr, '0, data, err);
+    if (err) tb_fail($sformatf("APB read of %03h got PSLVERR", addr));
+  endtask
+
+  task reg_expect(input logic [11:0] addr, input logic [31:0] expected, input string what);
+    logic [31:0] data;
+    reg_read(addr, data);
+    if (data !== expected) begin
+      tb_fail($sformatf("%s: register %03h reads %08h, expected %08h", what, addr, data, expected));
+    end
+  endtask
+
+  // Search off and sweep off, so victims follow plain RRIP and can be predicted exactly.
+  task predictable();
+    reg_write(REG_CTRL, 32'h1);
+    reg_write(REG_SWEEP, 32'h0);
+    model.search_enable = 0;
+    model.seq_mode = 1;
+  endtask
+
+  task clean_all(input bit expect_fail = 0);
+    logic [31:0] status;
+    longint start;
+    longint limit;
+    if (model.seq_mode) model.seq_clean_all();
+    start = cycle_count;
+    reg_write(REG_CLEANALL_CTRL, 32'h1);
+    limit = longint'(SETS) * (128 + memory_latency()) + 64;
+    forever begin
+      reg_read(REG_CLEANALL_STATUS, status);
+      if (!status[0] && status[1]) break;
+      if (cycle_count - start > limit) begin
+        tb_fail($sformatf("clean-all not done after %0d cycles (status %08h)", limit, status));
+      end
+    end
+    if (status[2] != expect_fail) tb_fail($sformatf("clean-all FAIL bit %0d", status[2]));
+  endtask
+
+  task setway_start(input int unsigned set, input int unsigned way, input bit invalidate);
+    logic [31:0] command;
+    if (model.seq_mode) model.seq_maintain(set, way, invalidate, 0);
+    command = '0;
+    command[10:0] = 11'(set);
+    command[19:16] = 4'(way);
+    command[24] = invalidate;
+    command[31] = 1'b1;
+    reg_write(REG_SETWAY_CTRL, command);
+  endtask
+
+  task setway_wait(input int unsigned set, input int unsigned way);
+    logic [31:0] status;
+    longint start;
+    start = cycle_count;
+    forever begin
+      reg_read(REG_SETWAY_STATUS, status);
+      if (!status[0]) break;
+      if (cycle_count - start > 256 + 3 * memory_latency() + 64) begin
+        tb_fail($sformatf("set/way operation on set %0d way %0d still busy", set, way));
+      end
+    end
+  endtask
+
+  task setway(input int unsigned set, input int unsigned way, input bit invalidate);
+    setway_start(set, way, invalidate);
+    setway_wait(set, way);
+  endtask
+
+  // RESET
+  task reset_slice(input int cycles);
+    @(posedge clk);
+    rst_n <= 1'b0;
+    repeat (cycles) @(posedge clk);
+    process_events();
+    model.reset();
+    hint_pending.delete();
+    rst_n <= 1'b1;
+    release_cycle = cycle_count + 1;
+    u_axi.last_progress = cycle_count;
+    u_mem.last_progress = cycle_count;
+    // AXI lets a master raise valid only after the first edge with reset high.
+    @(posedge clk);
+  endtask
+
+  task wait_init();
+    while (init_cycle() < int'(SETS) + 8) @(posedge clk);
+  endtask
+
+  // END OF TEST
+  task final_check(input bit flush);
+    line_addr_t keys [$];
+    cml_axi_txn reads[$];
+    cml_axi_txn t;
+    drain();
+    foreach (model.lines[line]) keys.push_back(line);
+    foreach (keys[i]) begin
+      t = read_txn(keys[i], 0, 1, BURST_INCR, rand_id());
+      if (model.seq_mode) begin
+        seq(t);
+      end else begin
+        throttle(16);
+        issue(t);
+        reads.push_back(t);
+      end
+    end
+    wait_all(reads);
+    drain();
+    if (flush) begin
+      clean_all();
+      drain();
+      foreach (keys[i]) begin
+        model.check_memory(keys[i], u_mem.peek_data(keys[i]), u_mem.peek_poison(keys[i]));
+      end
+    end
+    if (hint_check) begin
+      if (!model.seq_mode && hint_pending.size() > 0) begin
+        tb_fail($sformatf("%0d outgoing hints with no write-back", hint_pending.size()));
+      end
+      if (model.seq_mode && model.exp_hint.size() > 0) begin
+        tb_fail($sformatf("%0d predicted hints never seen", model.exp_hint.size()));
+      end
+    end
+    tb_note($sformatf(
+            "final check: %0d lines read back%s",
+            keys.size(),
+            pick(
+                flush, " and compared in memory after clean-all", ""
+            )
+            ));
+  endtask
+
+  // RANDOM TRAFFIC
+  typedef struct {
+    int unsigned requests;
+    int unsigned write_pct;
+    int unsigned unsupported_pct;
+    int unsigned outstanding;
+    int unsigned sets;
+    int unsigned lines_per_set;
+    int unsigned id_pool;
+  } traffic_t;
+
+  bit traffic_stop = 0;
+  bit traffic_done = 0;
+
+  task random_traffic(input traffic_t cfg);
+    axi_id_t pool[$];
+    cml_axi_txn t;
+    line_addr_t line;
+    for (int i = 0; i < cfg.id_pool; i++) pool.push_back(rand_id());
+    for (int n = 0; n < cfg.requests && !traffic_stop; n++) begin
+      throttle(cfg.outstanding);
+      if (traffic_stop) break;
+      if ($urandom_range(19) == 0) line = line_at($urandom(), $urandom_range(4095));
+      else
+        line = line_at(set_at($urandom_range(cfg.sets - 1)), $urandom_range(cfg.lines_per_set - 1));
+      t = random_txn(
+          line,
+          $urandom_range(
+              99
+          ) < cfg.write_pct,
+          $urandom_range(
+              99
+          ) < cfg.unsupported_pct,
+          ($urandom_range(
+              9
+          ) < 7) ? pool[$urandom_range(
+              pool.size()-1)] : rand_id()
+      );
+      issue(t);
+      if ($urandom_range(3) == 0) repeat ($urandom_range(6)) @(posedge clk);
+    end
+  endtask
+
+  task random_knobs(input bit heavy);
+    u_axi.r_ready_pct = heavy ? $urandom_range(25, 70) : $urandom_range(60, 100);
+    u_axi.b_ready_pct = heavy ? $urandom_range(25, 70) : $urandom_range(60, 100);
+    u_axi.ar_gap_pct = $urandom_range(0, 30);
+    u_axi.aw_gap_pct = $urandom_range(0, 30);
+    u_axi.w_gap_pct = $urandom_range(0, 30);
+    u_axi.w_early = ($urandom_range(1) == 1);
+    u_mem.rd_latency = $urandom_range(0, heavy ? 120 : 60);
+    u_mem.rd_jitter = $urandom_range(0, 20);
+    u_mem.b_latency = $urandom_range(0, heavy ? 120 : 40);
+    u_mem.b_jitter = $urandom_range(0, 20);
+    u_mem.ar_ready_pct = heavy ? $urandom_range(30, 80) : $urandom_range(70, 100);
+    u_mem.aw_ready_pct = heavy ? $urandom_range(30, 80) : $urandom_range(70, 100);
+    u_mem.w_ready_pct = heavy ? $urandom_range(30, 80) : $urandom_range(70, 100);
+    u_mem.r_gap_pct = $urandom_range(0, heavy ? 40 : 15);
+    u_mem.b_gap_pct = $urandom_range(0, heavy ? 40 : 15);
+    u_mem.r_interleave = $urandom_range(3) != 0;
+    tb_note($sformatf(
+            "knobs: R ready %0d%% B ready %0d%% W early %0d, memory latency %0d+%0d B %0d+%0d ready %0d/%0d/%0d%%",
+            u_axi.r_ready_pct,
+            u_axi.b_ready_pct,
+            u_axi.w_early,
+            u_mem.rd_latency,
+            u_mem.rd_jitter,
+            u_mem.b_latency,
+            u_mem.b_jitter,
+            u_mem.ar_ready_pct,
+            u_mem.aw_ready_pct,
+            u_mem.w_ready_pct
+            ));
+  endtask
+
+  task quiet_knobs();
+    u_axi.r_ready_pct = 100;
+    u_axi.b_ready_pct = 100;
+    u_axi.ar_gap_pct = 0;
+    u_axi.aw_gap_pct = 0;
+    u_axi.w_gap_pct = 0;
+    u_axi.r_stall = 0;
+    u_axi.b_stall = 0;
+    u_mem.ar_ready_pct = 100;
+    u_mem.aw_ready_pct = 100;
+    u_mem.w_ready_pct = 100;
+    u_mem.r_gap_pct = 0;
+    u_mem.b_gap_pct = 0;
+    u_mem.ar_stall = 0;
+    u_mem.aw_stall = 0;
+    u_mem.w_stall = 0;
+  endtask
+
+  // Reads count new lines into a set, one at a time
+  task fill_set(input int unsigned set, input int unsigned first, input int unsigned count);
+    for (int k = first; k < first + count; k++) begin
+      seq(read_txn(line_at(set, k), 0, 1, BURST_INCR, rand_id()));
+    end
+  endtask
+
+  // TESTS
+  task test_smoke();
+    line_addr_t a;
+    line_addr_t b;
+    line_addr_t c;
+    predictable();
+    bound_on = 1;
+    a = line_at(set_at(0), 0);
+    b = line_at(set_at(0), 1);
+    c = line_at(set_at(1), 0);
+    seq(read_txn(a, 0, 1, BURST_INCR, 8'h01));
+    seq(read_txn(a, 1, 1, BURST_WRAP, 8'h01));
+    seq(write_txn(b, 0, 1, BURST_INCR, 8'h02, STRB_FULL));
+    seq(read_txn(b, 0, 1, BURST_INCR, 8'h03));
+    seq(write_txn(a, 0, 0, BURST_INCR, 8'h02, STRB_RANDOM));
+    seq(read_txn(a, 0, 1, BURST_WRAP, 8'h01));
+    seq(write_txn(c, 1, 0, BURST_INCR, 8'h04, STRB_RANDOM));
+    seq(read_txn(c, 1, 0, BURST_INCR, 8'h05));
+    seq(read_txn(c, 0, 0, BURST_INCR, 8'h05));
+    final_check(1);
+  endtask
+
+  task test_rd_hit_latency();
+    line_addr_t a;
+    cml_axi_txn t;
+    longint worst;
+    longint latency;
+    predictable();
+    bound_on = 1;
+    a = line_at(set_at(0), 0);
+    seq(read_txn(a, 0, 1, BURST_INCR, 8'h11));
+    worst = 0;
+    for (int i = 0; i < 8; i++) begin
+      repeat (20) @(posedge clk);
+      t = (i % 2 == 1) ? read_txn(a, 1, 1, BURST_WRAP, rand_id()) :
+          read_txn(a, 0, 1, BURST_INCR, rand_id());
+      seq(t);
+      latency = t.t_first - t.t_addr;
+      if (latency > worst) worst = latency;
+      if (t.t_addr != t.t_offer) begin
+        tb_fail($sformatf("idle slice took an AR offered at %0d only at %0d", t.t_offer, t.t_addr));
+      end
+    end
+    $display("figure rd_hit_latency_cycles %0d", worst);
+    if (worst > 14) tb_fail($sformatf("read-hit latency %0d cycles, target 14", worst));
+    final_check(0);
+  endtask
+
+  // Warms lines in distinct sets, then streams hits and returns the R busy percentage.
+  task hit_stream(input bit same_id, input bit alternate, input int count, output real busy);
+    line_addr_t lines[$];
+    cml_axi_txn warm[$];
+    cml_axi_txn stream[$];
+    cml_axi_txn t;
+    int ar_base;
+    longint first;
+    longint last;
+    int beats;
+    quiet_knobs();
+    bound_on = 1;
+    for (int i = 0; i < 128; i++) lines.push_back(line_at(set_at(i), 0));
+    foreach (lines[i]) begin
+      t = read_txn(lines[i], 0, 1, BURST_INCR, rand_id());
+      throttle(16);
+      issue(t);
+      warm.push_back(t);
+    end
+    wait_all(warm);
+    drain();
+    ar_base = u_mem.ar_log.size();
+    for (int i = 0; i < count; i++) begin
+      if (alternate && i % 2 == 0)
+        t = read_txn(lines[$urandom_range(127)], 1, 1, BURST_WRAP, 8'h00);
+      else begin
+        // Two-beat shapes that read beat 0 first
+        t = read_txn(
+            lines[$urandom_range(
+                127
+            )],
+            0,
+            1,
+            ($urandom_range(
+                1
+            ) == 1) ? BURST_WRAP : BURST_INCR,
+            8'h00
+        );
+        if (t.burst == BURST_INCR) t.addr[4:0] = 5'($urandom());
+      end
+      t.id = same_id ? 8'h5A : rand_id();
+      issue(t);
+      stream.push_back(t);
+    end
+    wait_all(stream);
+    first = stream[0].t_first;
+    last  = 0;
+    beats = 0;
+    foreach (stream[i]) begin
+      if (stream[i].t_first < first) first = stream[i].t_first;
+      if (stream[i].t_last > last) last = stream[i].t_last;
+      beats += stream[i].rdata.size();
+    end
+    busy = 100.0 * beats / real'(last - first + 1);
+    if (u_mem.ar_log.size() != ar_base) begin
+      tb_fail($sformatf("%0d fills during an all-hit stream", u_mem.ar_log.size() - ar_base));
+    end
+  endtask
+
+  task test_rd_hit_stream_busy();
+    real busy;
+    hit_stream(0, 0, 1000, busy);
+    $display("figure rd_busy_percent %0.1f", busy);
+    if (busy < 90.0) tb_fail($sformatf("R busy %0.1f%%, target 90%%", busy));
+    final_check(0);
+  endtask
+
+  task test_same_id_hit_stream();
+    real busy;
+    hit_stream(1, 0, 600, busy);
+    $display("figure rd_busy_same_id_percent %0.1f", busy);
+    final_check(0);
+  endtask
+
+  task test_wrap_incr_alternate();
+    real busy;
+    hit_stream(0, 1, 600, busy);
+    $display("figure rd_busy_wrap_incr_percent %0.1f", busy);
+    final_check(0);
+  endtask
+
+  task test_unsupported_requests();
+    line_addr_t a;
+    line_addr_t fresh;
+    cml_axi_txn t;
+    cml_axi_txn group[$];
+    int aw_base;
+    predictable();
+    bound_on = 1;
+    a = line_at(set_at(0), 0);
+    fresh = line_at(set_at(1), 0);
+    seq(write_txn(a, 0, 1, BURST_INCR, 8'h21, STRB_FULL));
+    aw_base = u_mem.aw_count;
+    for (int kind = 0; kind < UNSUPPORTED_KINDS; kind++) begin
+      for (int write = 0; write < 2; write++) begin
+        t = read_txn((kind % 2 == 1) ? a : fresh, 0, 1, BURST_INCR, rand_id());
+        t.is_write = (write == 1);
+        make_unsupported(t, kind);
+        if (t.is_write) fill_beats(t, STRB_RANDOM);
+        seq(t);
+      end
+    end
+    t = read_txn(a, 0, 0, BURST_INCR, 8'h22);
+    t.len = 8'd255;
+    seq(t);
+
+    // Responses keep their place in the ID order
+    group.push_back(read_txn(a, 0, 1, BURST_INCR, 8'h33));
+    t = read_txn(a, 0, 1, BURST_INCR, 8'h33);
+    make_unsupported(t, 6);
+    group.push_back(t);
+    group.push_back(read_txn(a, 1, 1, BURST_WRAP, 8'h33));
+    t = write_txn(a, 0, 0, BURST_INCR, 8'h33, STRB_RANDOM);
+    make_unsupported(t, 3);
+    fill_beats(t, STRB_RANDOM);
+    group.push_back(t);
+    group.push_back(write_txn(a, 1, 0, BURST_INCR, 8'h33, STRB_RANDOM));
+    t = read_txn(a, 0, 0, BURST_INCR, 8'h33);
+    make_unsupported(t, 0);
+    group.push_back(t);
+    foreach (group[i]) begin
+      void'(model.seq_access(group[i]));
+      issue(group[i]);
+    end
+    wait_all(group);
+    settle();
+
+    // Exclusive accesses are normal accesses
+    t = read_txn(a, 0, 1, BURST_INCR, 8'h44);
+    t.lock = 1;
+    seq(t);
+    t = write_txn(a, 1, 0, BURST_INCR, 8'h44, STRB_RANDOM);
+    t.lock = 1;
+    seq(t);
+    seq(read_txn(a, 0, 1, BURST_INCR, 8'h45));
+
+    if (u_mem.aw_count != aw_base) tb_fail("write-back after unsupported requests");
+    reg_expect(REG_ERR_INFO, 32'h0, "no error log entry for unsupported requests");
+    reg_expect(REG_ERR_COUNT, 32'h0, "no error count for unsupported requests");
+    reg_expect(REG_IRQ_STATUS, 32'h0, "no interrupt for unsupported requests");
+    final_check(1);
+  endtask
+
+  task test_victim_fence_r_stall();
+    int unsigned set;
+    cml_axi_txn t;
+    cml_axi_txn group[$];
+    seq_prediction_t p;
+    int ar_base;
+    int way;
+    line_addr_t line;
+    predictable();
+    u_mem.rd_latency = 0;
+    set = set_at(0);
+    fill_set(set, 0, 16);
+    fill_set(set, 0, 16);
+
+    // Queued hits on the way that the next miss takes
+    u_axi.r_stall = 1;
+    ar_base = u_mem.ar_log.size();
+    for (int j = 0; j < 3; j++) begin
+      t = read_txn(line_at(set, 0), j % 2, 1, (j % 2 == 1) ? BURST_WRAP : BURST_INCR, rand_id());
+      void'(model.seq_access(t));
+      issue(t);
+      group.push_back(t);
+    end
+    t = read_txn(line_at(set, 16), 0, 1, BURST_INCR, rand_id());
+    p = model.seq_access(t);
+    if (p.victim_way != 0) tb_fail($sformatf("test setup: predicted victim way %0d", p.victim_way));
+    issue(t);
+    group.push_back(t);
+    repeat (150) @(posedge clk);
+    u_axi.r_stall = 0;
+    wait_all(group);
+    settle();
+    if (u_mem.ar_log.size() != ar_base + 1 || u_mem.ar_log[ar_base].line != line_at(set, 16)) begin
+      tb_fail("expected exactly one fill, for the missing line");
+    end
+    seq(read_txn(line_at(set, 0), 0, 1, BURST_INCR, rand_id()));
+
+    // Same with a clean-and-invalidate victim read
+    line = line_at(set, 5);
+    way  = model.find_way(set, line);
+    seq(write_txn(line, 0, 1, BURST_INCR, rand_id(), STRB_FULL));
+    group.delete();
+    u_axi.r_stall = 1;
+    for (int j = 0; j < 2; j++) begin
+      t = read_txn(line, 0, 1, BURST_INCR, rand_id());
+      void'(model.seq_access(t));
+      issue(t);
+      group.push_back(t);
+    end
+    repeat (20) @(posedge clk);
+    // The victim read queues behind the stalled reads, so BUSY can only fall after R moves.
+    setway_start(set, way, 1);
+    ar_base = u_mem.ar_log.size();
+    t = read_txn(line_at(set, 17), 0, 1, BURST_INCR, rand_id());
+    p = model.seq_access(t);
+    if (p.victim_way != way) tb_fail("test setup: invalidated way not predicted as victim");
+    issue(t);
+    group.push_back(t);
+    repeat (150) @(posedge clk);
+    u_axi.r_stall = 0;
+    setway_wait(set, way);
+    wait_all(group);
+    settle();
+    foreach (u_mem.ar_log[i]) begin
+      if (i >= ar_base && u_mem.ar_log[i].line != line_at(set, 17)) begin
+        tb_fail($sformatf("unexpected fill of line %010h", u_mem.ar_log[i].line));
+      end
+    end
+    final_check(1);
+  endtask
+
+  task test_wbq_forward();
+    int unsigned set;
+    line_addr_t d;
+    line_addr_t f;
+    seq_prediction_t p;
+    cml_axi_txn t;
+    predictable();
+    u_mem.aw_stall = 1;
+    set = set_at(0);
+    d = line_at(set, 0);
+    f = line_at(set, 1);
+    seq(write_txn(d, 0, 1, BURST_INCR, 8'h10, STRB_FULL));
+    seq(write_txn(f, 1, 0, BURST_INCR, 8'h10, STRB_RANDOM));
+    fill_set(set, 2, 14);
+
+    // Evict D, then read it back while its write-back is stalled
+    t = read_txn(line_at(set, 16), 0, 1, BURST_INCR, rand_id());
+    seq(t);
+    if (model.find_way(set, d) >= 0) tb_fail("test setup: D was not evicted");
+    seq(read_txn(d, 1, 1, BURST_WRAP, rand_id()));
+
+    // Evict F, then write part of it while its write-back is stalled
+    for (int k = 17; k < 60 && model.find_way(set, f) >= 0; k++) begin
+      seq(read_txn(line_at(set, k), 0, 1, BURST_INCR, rand_id()));
+    end
+    if (model.find_way(set, f) >= 0) tb_fail("test setup: F was not evicted");
+    seq(write_txn(f, 0, 0, BURST_INCR, rand_id(), STRB_RANDOM));
+    seq(read_txn(f, 0, 1, BURST_INCR, rand_id()));
+    if (u_mem.aw_count != 0) tb_fail("write-back passed a stalled AW channel");
+    u_mem.aw_stall = 0;
+    final_check(1);
+  endtask
+
+  task test_evict_refill_reevict();
+    int unsigned set;
+    line_addr_t x;
+    int k;
+    predictable();
+    for (int point = 0; point < 6; point++) begin
+      set = set_at(point);
+      x = line_at(set, 0);
+      u_mem.aw_stall = 1;
+      seq(write_txn(x, 0, 1, BURST_INCR, rand_id(), STRB_FULL));
+      fill_set(set, 1, 15);
+      seq(read_txn(line_at(set, 16), 0, 1, BURST_INCR, rand_id()));
+      if (model.find_way(set, x) >= 0) tb_fail("test setup: X was not evicted");
+      if (point == 0) u_mem.aw_stall = 0;
+      seq(read_txn(x, 0, 1, BURST_INCR, rand_id()));
+      if (point == 1) u_mem.aw_stall = 0;
+      seq(write_txn(x, 1, 0, BURST_INCR, rand_id(), STRB_RANDOM));
+      if (point == 2) u_mem.aw_stall = 0;
+      k = 17;
+      while (model.find_way(
+          set, x
+      ) >= 0) begin
+        seq(read_txn(line_at(set, k), 0, 1, BURST_INCR, rand_id()));
+        k++;
+        if (k > 80) tb_fail("test setup: X was not evicted a second time");
+      end
+      if (point == 3) u_mem.aw_stall = 0;
+      seq(read_txn(x, 1, 1, BURST_WRAP, rand_id()));
+      if (point == 4) u_mem.aw_stall = 0;
+      seq(read_txn(x, 0, 0, BURST_INCR, rand_id()));
+      u_mem.aw_stall = 0;
+      drain();
+      tb_note($sformatf("release point %0d: %0d write-backs so far", point, u_mem.wb_count));
+    end
+    final_check(1);
+  endtask
+
+  task test_wbq_pin_b_race();
+    int unsigned set;
+    int unsigned busy_set;
+    int busy_k;
+    line_addr_t x;
+    cml_axi_txn tr;
+    cml_axi_txn tw;
+    cml_axi_txn group[$];
+    seq_prediction_t p;
+    longint base;
+    int ar_base;
+    int ar_seen;
+    longint b_time;
+    string source;
+    predictable();
+    busy_set = set_at(200);
+    for (int k = 0; k < 16; k++)
+      seq(write_txn(line_at(busy_set, k), 0, 1, BURST_INCR, rand_id(), STRB_FULL));
+    busy_k = 16;
+    for (int offset = -6; offset <= 14; offset++) begin
+      set = set_at(offset + 10);
+      x   = line_at(set, 0);
+      seq(write_txn(x, 0, 1, BURST_INCR, rand_id(), STRB_FULL));
+      fill_set(set, 1, 15);
+      u_mem.b_hold[x] = 1;
+      seq(read_txn(line_at(set, 16), 0, 1, BURST_INCR, rand_id()));
+      if (model.find_way(set, x) >= 0) tb_fail("test setup: X was not evicted");
+      base = cycle_count;
+      while (model.lines[x].wb_last == 0) begin
+        @(posedge clk);
+        if (cycle_count - base > 4000) tb_fail("write-back of X never reached memory");
+      end
+
+      // Race the held B against the lookup of a miss to X, with evictions behind it
+      group.delete();
+      tr = read_txn(x, 0, 1, BURST_INCR, rand_id());
+      p = model.seq_access(tr);
+      ar_base = u_mem.ar_log.size();
+      base = cycle_count + 10;
+      fork
+        begin
+          while (cycle_count < base) @(posedge clk);
+          issue(tr);
+          @(posedge clk);
+          for (int j = 0; j < 4; j++) begin
+            tw = write_txn(line_at(busy_set, busy_k), 0, 1, BURST_INCR, rand_id(), STRB_FULL);
+            busy_k++;
+            void'(model.seq_access(tw));
+            issue(tw);
+            group.push_back(tw);
+          end
+        end
+        begin
+          while (cycle_count < base + 2 + longint'(offset)) @(posedge clk);
+          u_mem.b_hold[x] = 0;
+        end
+      join
+      group.push_back(tr);
+      wait_all(group);
+      settle();
+      b_time  = model.wbq_last_b.exists(x) ? model.wbq_last_b[x] : -1;
+      ar_seen = 0;
+      for (int i = ar_base; i < u_mem.ar_log.size(); i++) if (u_mem.ar_log[i].line == x) ar_seen++;
+      if (ar_seen > 1 || (ar_seen == 1 && (b_time < 0 || b_time > tr.t_last))) begin
+        tb_fail($sformatf("miss to X sent %0d ARs with its write-back B at %0d", ar_seen, b_time));
+      end
+      if (ar_seen > 0) source = "filled from memory";
+      else source = "filled from the write-back buffer";
+      tb_note($sformatf(
+              "B offset %0d: B at AR handshake plus %0d, %s", offset, b_time - tr.t_addr, source));
+    end
+    final_check(1);
+  endtask
+
+  task test_id_wait_buffer_full();
+    line_addr_t hits[$];
+    cml_axi_txn warm[$];
+    cml_axi_txn misses[$];
+    cml_axi_txn fresh[$];
+    cml_axi_txn all[$];
+    cml_axi_txn t;
+    axi_id_t ids[$];
+    longint first_fill;
+    traffic_t cfg;
+    quiet_knobs();
+    bound_on = 1;
+    u_mem.rd_latency = 120;
+    for (int i = 0; i < 32; i++) hits.push_back(line_at(set_at(i), 0));
+    foreach (hits[i]) begin
+      t = read_txn(hits[i], 0, 1, BURST_INCR, rand_id());
+      issue(t);
+      warm.push_back(t);
+    end
+    wait_all(warm);
+    drain();
+    for (int i = 0; i < 24; i++) ids.push_back(axi_id_t'(128 + i));
+
+    for (int round = 0; round < 2; round++) begin
+      int held;
+      held = 4 + round;
+      misses.delete();
+      fresh.delete();
+      all.delete();
+      for (int i = 0; i < held; i++) begin
+        t = read_txn(line_at(set_at(40 + i + 8 * round), 1), 0, 1, BURST_INCR, ids[i]);
+        issue(t);
+        misses.push_back(t);
+        all.push_back(t);
+      end
+      for (int i = 0; i < held; i++) begin
+        t = read_txn(hits[i], 1, 1, BURST_WRAP, ids[i]);
+        issue(t);
+        all.push_back(t);
+      end
+      for (int i = 0; i < 8; i++) begin
+        t = read_txn(hits[8+i], 0, 1, BURST_INCR, ids[8+i]);
+        issue(t);
+        fresh.push_back(t);
+        all.push_back(t);
+      end
+      wait_all(all);
+      first_fill = misses[0].t_first;
+      foreach (misses[i]) if (misses[i].t_first < first_fill) first_fill = misses[i].t_first;
+      foreach (fresh[i]) begin
+        if (held <= ID_WAIT_DEPTH && fresh[i].t_last > first_fill) begin
+          tb_fail($sformatf(
+                  "%s behind %0d ID-held reads waited for a fill (done %0d, first fill %0d)",
+                  fresh[i].describe(),
+                  held,
+                  fresh[i].t_last,
+                  first_fill
+                  ));
+        end
+      end
+      tb_note($sformatf(
+              "%0d held reads: last fresh-ID hit done at %0d, first fill at %0d",
+              held,
+              fresh[fresh.size()-1].t_last,
+              first_fill
+              ));
+      drain();
+    end
+
+    // Miss-heavy random reads with few IDs
+    u_mem.rd_latency = 52;
+    cfg.requests = 600;
+    cfg.write_pct = 0;
+    cfg.unsupported_pct = 0;
+    cfg.outstanding = 40;
+    cfg.sets = 64;
+    cfg.lines_per_set = 40;
+    cfg.id_pool = 6;
+    random_traffic(cfg);
+    final_check(0);
+  endtask
+
+  task test_miss_stream_bandwidth();
+    cml_axi_txn stream[$];
+    cml_axi_txn t;
+    int ar_base;
+    longint first;
+    longint last;
+    real bytes_per_cycle;
+    quiet_knobs();
+    bound_on = 1;
+    u_mem.rd_latency = 52;
+    u_mem.rd_jitter = 0;
+    ar_base = u_mem.ar_log.size();
+    for (int i = 0; i < 1024; i++) begin
+      t = read_txn(line_at(set_at(i), i / SETS), 0, 1, BURST_INCR, rand_id());
+      issue(t);
+      stream.push_back(t);
+    end
+    wait_all(stream);
+    first = u_mem.ar_log[ar_base].t_ar;
+    last = u_mem.last_r;
+    bytes_per_cycle = 64.0 * (u_mem.ar_log.size() - ar_base) / real'(last - first + 1);
+    $display("figure fill_bytes_per_cycle %0.2f", bytes_per_cycle);
+    $display("figure fill_gbytes_per_s %0.2f", bytes_per_cycle * 0.4);
+    if (u_mem.ar_log.size() - ar_base != 1024) begin
+      tb_fail($sformatf("%0d fills for 1024 distinct misses", u_mem.ar_log.size() - ar_base));
+    end
+    final_check(0);
+  endtask
+
+  task test_eviction_heavy();
+    cml_axi_txn t;
+    cml_axi_txn group[$];
+    int unsigned sets[8];
+    int next_k[8];
+    int wb_base;
+    longint start;
+    longint finish;
+    real bytes_per_cycle;
+    int s;
+    quiet_knobs();
+    bound_on = 1;
+    u_mem.rd_latency = 20;
+    u_mem.b_latency = 8;
+    for (int i = 0; i < 8; i++) begin
+      sets[i]   = set_at(i);
+      next_k[i] = 16;
+      for (int k = 0; k < 16; k++) begin
+        t = write_txn(line_at(sets[i], k), 0, 1, BURST_INCR, rand_id(), STRB_FULL);
+        throttle(16);
+        issue(t);
+        group.push_back(t);
+      end
+    end
+    wait_all(group);
+    drain();
+    group.delete();
+    wb_base = u_mem.wb_count;
+    start   = cycle_count;
+    for (int n = 0; n < 512; n++) begin
+      s = $urandom_range(7);
+      throttle(32);
+      if ($urandom_range(9) == 0) begin
+        t = read_txn(line_at(sets[s], next_k[s] - 16 - $urandom_range(3)), 0, 1, BURST_INCR,
+                     rand_id());
+      end else begin
+        t = write_txn(line_at(sets[s], next_k[s]), 0, 1, BURST_INCR, rand_id(), STRB_FULL);
+        next_k[s]++;
+      end
+      issue(t);
+      group.push_back(t);
+    end
+    wait_all(group);
+    drain();
+    finish = u_mem.last_w;
+    bytes_per_cycle = 64.0 * (u_mem.wb_count - wb_base) / real'(finish - start + 1);
+    $display("figure wb_bytes_per_cycle %0.2f", bytes_per_cycle);
+    $display("figure wb_gbytes_per_s %0.2f", bytes_per_cycle * 0.4);
+    tb_note($sformatf("%0d write-backs in %0d cycles", u_mem.wb_count - wb_base, finish - start + 1
+            ));
+    final_check(1);
+  endtask
+
+  task test_random_mix(input bit heavy);
+    traffic_t   cfg;
+    cml_axi_txn t;
+    random_knobs(heavy);
+    u_hint.peer_pct = 4;
+    u_hint.clear_pct = 4;
+    cfg.requests = heavy ? 1200 : 2000;
+    cfg.write_pct = 45;
+    cfg.unsupported_pct = 3;
+    cfg.outstanding = $urandom_range(4, 32);
+    cfg.sets = 4;
+    cfg.lines_per_set = 24;
+    cfg.id_pool = 6;
+    fork
+      random_traffic(cfg);
+      begin
+        // Search mode changes and full stalls while traffic runs
+        while (u_axi.pending() == 0) @(posedge clk);
+        for (int i = 0; i < 6; i++) begin
+          repeat ($urandom_range(300, 1500)) @(posedge clk);
+          reg_write(REG_CTRL, 32'($urandom_range(1)));
+          if (heavy) begin
+            case ($urandom_range(
+                3
+            ))
+              0: u_axi.r_stall = 1;
+              1: u_axi.b_stall = 1;
+              2: u_mem.aw_stall = 1;
+              default: u_mem.ar_stall = 1;
+            endcase
+            repeat ($urandom_range(20, 400)) @(posedge clk);
+            u_axi.r_stall  = 0;
+            u_axi.b_stall  = 0;
+            u_mem.aw_stall = 0;
+            u_mem.ar_stall = 0;
+          end
+        end
+      end
+    join
+    u_hint.peer_pct  = 0;
+    u_hint.clear_pct = 0;
+    final_check(1);
+  endtask
+
+  task first_access_after_reset(input bit write, input bit first);
+    cml_axi_txn t;
+    seq_prediction_t p;
+    int unsigned set;
+    int ar_base;
+    int accept_cycle;
+    set = set_at($urandom_range(SETS - 1));
+    if (write) t = write_txn(line_at(set, 7), 0, 1, BURST_INCR, rand_id(), STRB_FULL);
+    else t = read_txn(line_at(set, 7), 0, 1, BURST_INCR, rand_id());
+    model.seq_mode = 1;
+    ar_base = u_mem.ar_log.size();
+    if (!model.known(t.line()))
+      model.touch(t.line(), u_mem.peek_data(t.line()), u_mem.peek_poison(t.line()));
+    p = model.seq_access(t);
+    u_axi.push(t);
+    wait_txn(t);
+    accept_cycle = int'(t.t_addr - release_cycle + 1);
+    tb_note($sformatf(
+            "first %s after reset accepted in cycle %0d", pick(write, "write", "read"), accept_cycle
+            ));
+    if (first && accept_cycle > int'(SETS) + 8) begin
+      tb_fail($sformatf(
+              "access offered from cycle 2 accepted in cycle %0d, bound %0d", accept_cycle, SETS + 8
+              ));
+    end
+    settle();
+    if (!p.miss || p.victim_way != 0) tb_fail("test setup: first access not predicted into way 0");
+    if (!write && (u_mem.ar_log.size() != ar_base + 1 || u_mem.ar_log[ar_base].line != t.line())) begin
+      tb_fail("first read after reset did not send exactly one AR for its line");
+    end
+    // Way 0 holds the oldest insertion, so it is the victim after fifteen more lines.
+    for (int k = 8; k < 8 + 15; k++) seq(read_txn(line_at(set, k), 0, 1, BURST_INCR, rand_id()));
+    seq(read_txn(line_at(set, 30), 0, 1, BURST_INCR, rand_id()));
+    if (model.find_way(set, t.line()) >= 0) tb_fail("test setup: way 0 not predicted as victim");
+    seq(read_txn(t.line(), 1, 1, BURST_WRAP, rand_id()));
+  endtask
+
+  task test_reset_mid_traffic();
+    traffic_t cfg;
+    cfg.requests = 100000;
+    cfg.write_pct = 50;
+    cfg.unsupported_pct = 2;
+    cfg.outstanding = 24;
+    cfg.sets = 6;
+    cfg.lines_per_set = 20;
+    cfg.id_pool = 8;
+    for (int round = 0; round < 3; round++) begin
+      model.seq_mode = 0;
+      random_knobs(0);
+      traffic_stop = 0;
+      traffic_done = 0;
+      fork
+        begin
+          random_traffic(cfg);
+          traffic_done = 1;
+        end
+      join_none
+      repeat ($urandom_range(400, 3000)) @(posedge clk);
+      traffic_stop = 1;
+      tb_note($sformatf(
+              "reset with %0d slave requests and %0d fills in flight",
+              u_axi.pending(),
+              u_mem.rd_list.size()
+              ));
+      reset_slice($urandom_range(1, 5));
+      while (!traffic_done) @(posedge clk);
+      quiet_knobs();
+      first_access_after_reset(round % 2 == 1, 1);
+      drain();
+    end
+    model.seq_mode = 0;
+    final_check(1);
+  endtask
+
+  task test_reset_first_access();
+    reset_slice(3);
+    first_access_after_reset(0, 1);
+    first_access_after_reset(1, 0);
+    apb_reset_values();
+    final_check(1);
+  endtask
+
+  task test_reset_during_init();
+    cml_axi_txn r;
+    cml_axi_txn w;
+    int accept_cycle;
+    int points[3];
+    points[0] = 3;
+    points[1] = int'(SETS) / 2;
+    points[2] = int'(SETS) + 2;
+    foreach (points[i]) begin
+      while (init_cycle() < points[i]) @(posedge clk);
+      reset_slice(1 + i);
+    end
+    r = read_txn(line_at(set_at(0), 0), 0, 1, BURST_INCR, rand_id());
+    w = write_txn(line_at(set_at(1), 0), 0, 1, BURST_INCR, rand_id(), STRB_FULL);
+    issue(r);
+    issue(w);
+    wait_txn(r);
+    wait_txn(w);
+    accept_cycle = int'(r.t_addr - release_cycle + 1);
+    if (accept_cycle > int'(SETS) + 8) tb_fail($sformatf("AR accepted in cycle %0d", accept_cycle));
+    accept_cycle = int'(w.t_addr - release_cycle + 1);
+    if (accept_cycle > int'(SETS) + 8) tb_fail($sformatf("AW accepted in cycle %0d", accept_cycle));
+    final_check(1);
+  endtask
+
+  task test_no_accept_in_reset_init();
+    cml_axi_txn r;
+    cml_axi_txn w;
+    logic [31:0] id_value;
+    int accept_cycle;
+    u_axi.offer_in_reset = 1;
+    u_apb.hold_mode = 1;
+    @(posedge clk);
+    rst_n <= 1'b0;
+    @(posedge clk);
+    process_events();
+    model.reset();
+    hint_pending.delete();
+    r = read_txn(line_at(set_at(0), 3), 0, 1, BURST_INCR, 8'h61);
+    w = write_txn(line_at(set_at(0), 4), 0, 1, BURST_INCR, 8'h62, STRB_RANDOM);
+    issue(r);
+    issue(w);
+    u_apb.hold_setup(0, REG_ID, '0);
+    @(posedge clk);
+    u_apb.hold_enable();
+    repeat (10) @(posedge clk);
+    rst_n <= 1'b1;
+    release_cycle = cycle_count + 1;
+    u_axi.last_progress = cycle_count;
+    @(posedge clk);
+    u_axi.offer_in_reset = 0;
+    forever begin
+      @(posedge clk);
+      if (pready) break;
+      if (init_cycle() > int'(SETS) + 8) begin
+        tb_fail($sformatf("PREADY still low in cycle %0d", init_cycle()));
+      end
+    end
+    id_value = prdata;
+    accept_cycle = init_cycle();
+    u_apb.hold_release();
+    u_apb.hold_mode = 0;
+    tb_note($sformatf("APB access held through reset completed in cycle %0d", accept_cycle));
+    if (id_value[31:16] != 16'h4C4C) tb_fail($sformatf("ID read %08h", id_value));
+    wait_txn(r);
+    wait_txn(w);
+    accept_cycle = int'(r.t_addr - release_cycle + 1);
+    tb_note($sformatf("AR held through reset accepted in cycle %0d", accept_cycle));
+    if (accept_cycle > int'(SETS) + 8) tb_fail($sformatf("AR accepted in cycle %0d", accept_cycle));
+    accept_cycle = int'(w.t_addr - release_cycle + 1);
+    if (accept_cycle > int'(SETS) + 8) tb_fail($sformatf("AW accepted in cycle %0d", accept_cycle));
+    final_check(0);
+  endtask
+
+  task apb_reset_values();
+    logic [31:0] expected;
+    expected = {16'h4C4C, 4'd1, 4'd0, 3'd0, 5'(SET_W)};
+    reg_expect(REG_ID, expected, "ID");
+    reg_expect(REG_ID | 12'h3, expected, "ID with address bits [1:0] set");
+    reg_expect(REG_CTRL, 32'h0, "CTRL reset");
+    reg_expect(REG_SWEEP, 32'd16, "SWEEP reset");
+    reg_expect(REG_SETWAY_CTRL, 32'h0, "SETWAY_CTRL reset");
+    reg_expect(REG_SETWAY_STATUS, 32'h0, "SETWAY_STATUS reset");
+    reg_expect(REG_CLEANALL_CTRL, 32'h0, "CLEANALL_CTRL reset");
+    reg_expect(REG_CLEANALL_STATUS, 32'h0, "CLEANALL_STATUS reset");
+    reg_expect(REG_IRQ_STATUS, 32'h0, "IRQ_STATUS reset");
+    reg_expect(REG_IRQ_ENABLE, 32'h0, "IRQ_ENABLE reset");
+    reg_expect(REG_ERR_INFO, 32'h0, "ERR_INFO reset");
+    reg_expect(REG_ERR_LINE_LO, 32'h0, "ERR_LINE_LO reset");
+    reg_expect(REG_ERR_LINE_HI, 32'h0, "ERR_LINE_HI reset");
+    reg_expect(REG_ERR_COUNT, 32'h0, "ERR_COUNT reset");
+    for (int n = 0; n < 8; n++) begin
+      reg_expect(REG_HASH_MASK_LO + 12'(8 * n), HASH_MASK_LO_RESET[n], "HASH_MASK_LO reset");
+      reg_expect(REG_HASH_MASK_HI + 12'(8 * n), 32'h0, "HASH_MASK_HI reset");
+    end
+    if (irq !== 1'b0) tb_fail("o_irq high after reset");
+  endtask
+
+  task test_apb_basic(input bit full);
+    logic [31:0] data;
+    logic [31:0] expected;
+    bit err;
+    int done_cycle;
+    logic [11:0] unmapped[7] = '{12'h00C, 12'h028, 12'h02C, 12'h080, 12'h0FC, 12'h800, 12'hFFC};
+    if (full) begin
+      // An access offered during initialization completes only once it is done
+      reset_slice(2);
+      u_apb.access(0, REG_ID, '0, data, err);
+      done_cycle = init_cycle();
+      tb_note($sformatf("APB access offered in cycle 2 completed in cycle %0d", done_cycle));
+      if (done_cycle > int'(SETS) + 8 + 2)
+        tb_fail($sformatf("PREADY rose in cycle %0d", done_cycle));
+    end
+    wait_init();
+    reg_read(REG_ID, data);
+    if (u_apb.last_wait != 0) tb_fail("first APB access after initialization waited");
+    apb_reset_values();
+
+    // Unmapped offsets
+    foreach (unmapped[i]) begin
+      u_apb.access(0, unmapped[i], '0, data, err);
+      if (!err || data !== '0) begin
+        tb_fail($sformatf("read of unmapped %03h: PSLVERR %0d data %08h", unmapped[i], err, data));
+      end
+      u_apb.access(1, unmapped[i], '1, data, err);
+      if (!err) tb_fail($sformatf("write of unmapped %03h without PSLVERR", unmapped[i]));
+      if (u_apb.last_wait != 0) tb_fail("APB access waited");
+    end
+    reg_expect(REG_CTRL, 32'h0, "CTRL after unmapped writes");
+    reg_expect(REG_SWEEP, 32'd16, "SWEEP after unmapped writes");
+    if (!full) return;
+
+    // Read-write fields and reserved bits
+    reg_write(REG_CTRL, '1);
+    reg_expect(REG_CTRL, 32'h1, "CTRL reserved bits");
+    reg_write(REG_CTRL, '0);
+    reg_write(REG_SWEEP, '1);
+    reg_expect(REG_SWEEP, 32'hFFFF, "SWEEP reserved bits");
+    reg_write(REG_SWEEP, 32'd0);
+    reg_expect(REG_SWEEP, 32'd0, "SWEEP interval 0");
+    reg_write(REG_SWEEP, 32'd3);
+    reg_expect(REG_SWEEP, 32'd3, "SWEEP interval 3");
+    reg_write(REG_SWEEP, 32'd16);
+    reg_write(REG_IRQ_ENABLE, '1);
+    reg_expect(REG_IRQ_ENABLE, 32'hF, "IRQ_ENABLE reserved bits");
+    reg_write(REG_IRQ_ENABLE, '0);
+    reg_write(REG_SETWAY_CTRL, 32'h7FFF_FFFF);
+    expected = 32'h010F_0000 | ((32'd1 << SET_W) - 1);
+    reg_expect(REG_SETWAY_CTRL, expected, "SETWAY_CTRL fields without GO");
+    reg_expect(REG_SETWAY_STATUS, 32'h0, "SETWAY_STATUS after a write without GO");
+    reg_write(REG_SETWAY_CTRL, '0);
+    for (int n = 0; n < 8; n++) begin
+      data = 32'($urandom());
+      reg_write(REG_HASH_MASK_LO + 12'(8 * n), data);
+      reg_expect(REG_HASH_MASK_LO + 12'(8 * n), data, "HASH_MASK_LO");
+      reg_write(REG_HASH_MASK_HI + 12'(8 * n), '1);
+      reg_expect(REG_HASH_MASK_HI + 12'(8 * n), 32'h3, "HASH_MASK_HI reserved bits");
+      reg_write(REG_HASH_MASK_LO + 12'(8 * n), HASH_MASK_LO_RESET[n]);
+      reg_write(REG_HASH_MASK_HI + 12'(8 * n), '0);
+    end
+
+    // Read-only registers ignore writes without an error
+    reg_write(REG_ID, '0);
+    reg_expect(REG_ID, {16'h4C4C, 4'd1, 4'd0, 3'd0, 5'(SET_W)}, "ID after a write");
+    reg_write(REG_SETWAY_STATUS, '1);
+    reg_expect(REG_SETWAY_STATUS, 32'h0, "SETWAY_STATUS after a write");
+    reg_write(REG_CLEANALL_STATUS, '1);
+    reg_expect(REG_CLEANALL_STATUS, 32'h0, "CLEANALL_STATUS after a write");
+    reg_write(REG_ERR_LINE_LO, '1);
+    reg_expect(REG_ERR_LINE_LO, 32'h0, "ERR_LINE_LO after a write");
+    reg_write(REG_ERR_COUNT, '1);
+    reg_expect(REG_ERR_COUNT, 32'h0, "ERR_COUNT after a write");
+
+    // Clean-all on an empty cache, interrupt and write-1-clear
+    reg_write(REG_IRQ_ENABLE, 32'h4);
+    clean_all();
+    reg_expect(REG_CLEANALL_CTRL, 32'h0, "CLEANALL_CTRL GO reads 0");
+    reg_expect(REG_IRQ_STATUS, 32'h4, "CLEANALL_DONE status");
+    repeat (2) @(posedge clk);
+    if (irq !== 1'b1) tb_fail("o_irq low with CLEANALL_DONE enabled");
+    reg_write(REG_IRQ_STATUS, 32'h4);
+    reg_expect(REG_IRQ_STATUS, 32'h0, "IRQ_STATUS after write-1-clear");
+    repeat (2) @(posedge clk);
+    if (irq !== 1'b0) tb_fail("o_irq high after its status was cleared");
+    reg_write(REG_IRQ_ENABLE, 32'h0);
+    if (u_apb.last_wait != 0) tb_fail("APB access waited");
+    if (u_mem.aw_count != 0 || u_mem.ar_count != 0)
+      tb_fail("master port active in a register test");
+  endtask
+
+  task test_poison_roundtrip();
+    line_addr_t p;
+    line_addr_t q;
+    int unsigned set;
+    logic [31:0] info;
+    cml_axi_txn t;
+    predictable();
+    bound_on = 1;
+    set = set_at(0);
+    p = line_at(set, 0);
+    q = line_at(set, 1);
+    u_mem.rresp_error[p] = 2'b01;
+    u_mem.inject_poison(q, 8'b0010_0000);
+
+    // Response error on beat 0
+    seq(read_txn(p, 0, 1, BURST_INCR, 8'h71));
+    reg_read(REG_ERR_INFO, info);
+    if (!info[0] || info[7:4] != 4'd5)
+      tb_fail($sformatf("ERR_INFO %08h after a fill SLVERR", info));
+    reg_expect(REG_ERR_LINE_LO, 32'(p), "logged line of the fill error");
+    reg_expect(REG_IRQ_STATUS, 32'h2, "UE status after a fill error");
+    reg_write(REG_ERR_INFO, 32'h1);
+    reg_write(REG_IRQ_STATUS, 32'hF);
+    reg_expect(REG_ERR_INFO, 32'h0, "ERR_INFO after clear");
+
+    // RUSER poison on one word
+    seq(read_txn(q, 1, 0, BURST_INCR, 8'h72));
+    reg_read(REG_ERR_INFO, info);
+    if (!info[0] || info[7:4] != 4'd6) tb_fail($sformatf("ERR_INFO %08h after fill poison", info));
+    reg_write(REG_ERR_INFO, 32'h1);
+    seq(read_txn(q, 0, 1, BURST_WRAP, 8'h72));
+
+    // Whole-word writes clear poison, partial ones keep it
+    t = write_txn(q, 1, 0, BURST_INCR, 8'h73, STRB_NONE);
+    t.wstrb[0][15:8] = 8'hFF;
+    seq(t);
+    seq(read_txn(q, 1, 0, BURST_INCR, 8'h74));
+    t = write_txn(p, 0, 0, BURST_INCR, 8'h75, STRB_NONE);
+    t.wstrb[0][3:0] = 4'hF;
+    seq(t);
+    seq(read_txn(p, 0, 1, BURST_INCR, 8'h76));
+
+    // Poisoned words travel to memory on WUSER and come back as SLVERR
+    fill_set(set, 2, 15);
+    for (int k = 17; k < 60 && model.find_way(set, p) >= 0; k++) begin
+      seq(read_txn(line_at(set, k), 0, 1, BURST_INCR, rand_id()));
+    end
+    seq(read_txn(p, 0, 1, BURST_INCR, 8'h77));
+
+    final_check(1);
+  endtask
+
+  // MORE SHARED TASKS
+  task warm(input line_addr_t lines[$]);
+    cml_axi_txn group[$];
+    cml_axi_txn t;
+    foreach (lines[i]) begin
+      t = read_txn(lines[i], 0, 1, BURST_INCR, rand_id());
+      throttle(16);
+      issue(t);
+      group.push_back(t);
+    end
+    wait_all(group);
+    drain();
+  endtask
+
+  // Issues a request whose effect on the tag state is known, without waiting for it.
+  task issue_predicted(input cml_axi_txn t);
+    line_addr_t line;
+    line = t.line();
+    if (!model.known(line)) model.touch(line, u_mem.peek_data(line), u_mem.peek_poison(line));
+    void'(model.seq_access(t));
+    u_axi.push(t);
+  endtask
+
+  function int count_ars(input int from, input line_addr_t line);
+    int count;
+    count = 0;
+    for (int i = from; i < u_mem.ar_log.size(); i++) if (u_mem.ar_log[i].line == line) count++;
+    return count;
+  endfunction
+
+  function longint first_fill_done(input int from);
+    longint first;
+    first = -1;
+    for (int i = from; i < u_mem.ar_log.size(); i++) begin
+      if (u_mem.ar_log[i].t_done >= 0 && (first < 0 || u_mem.ar_log[i].t_done < first)) begin
+        first = u_mem.ar_log[i].t_done;
+      end
+    end
+    return first;
+  endfunction
+
+  task clean_all_checked(input bit expect_fail = 0);
+    line_addr_t keys[$];
+    longint t_go;
+    t_go = cycle_count;
+    clean_all(expect_fail);
+    foreach (model.lines[line]) keys.push_back(line);
+    foreach (keys[i]) begin
+      model.check_memory_floor(keys[i], t_go, u_mem.peek_data(keys[i]), u_mem.peek_poison(keys[i]));
+    end
+  endtask
+
+  // REQUEST SHAPES
+  task test_burst_shapes();
+    line_addr_t a;
+    line_addr_t b;
+    cml_axi_txn t;
+    predictable();
+    bound_on = 1;
+    a = line_at(set_at(0), 0);
+    b = line_at(set_at(1), 0);
+    seq(read_txn(a, 0, 0, BURST_INCR, rand_id()));
+    seq(read_txn(a, 1, 0, BURST_INCR, rand_id()));
+    seq(read_txn(a, 0, 1, BURST_INCR, rand_id()));
+    seq(read_txn(a, 0, 1, BURST_WRAP, rand_id()));
+    seq(read_txn(a, 1, 1, BURST_WRAP, rand_id()));
+    for (int offset = 1; offset < 32; offset += 5) begin
+      t = read_txn(a, offset % 2, 0, BURST_INCR, rand_id());
+      t.addr[4:0] = 5'(offset);
+      seq(t);
+      t = read_txn(a, 0, 1, BURST_INCR, rand_id());
+      t.addr[4:0] = 5'(offset);
+      seq(t);
+    end
+    for (int kind = STRB_FULL; kind <= STRB_WORDS; kind++) begin
+      seq(write_txn(a, 0, 0, BURST_INCR, rand_id(), kind));
+      seq(write_txn(a, 1, 0, BURST_INCR, rand_id(), kind));
+      seq(write_txn(b, 0, 1, BURST_INCR, rand_id(), kind));
+      seq(write_txn(b, 1, 1, BURST_WRAP, rand_id(), kind));
+      seq(write_txn(a, 0, 1, BURST_WRAP, rand_id(), kind));
+      seq(read_txn(a, 1, 1, BURST_WRAP, rand_id()));
+      seq(read_txn(b, 0, 1, BURST_INCR, rand_id()));
+    end
+    for (int offset = 3; offset < 32; offset += 7) begin
+      t = read_txn(b, offset % 2, 0, BURST_INCR, rand_id());
+      t.addr[4:0] = 5'(offset);
+      t.is_write = 1;
+      fill_beats(t, STRB_FULL);
+      seq(t);
+      t = read_txn(a, 0, 1, BURST_INCR, rand_id());
+      t.addr[4:0] = 5'(offset);
+      t.is_write = 1;
+      fill_beats(t, STRB_RANDOM);
+      seq(t);
+      seq(read_txn(a, 0, 1, BURST_INCR, rand_id()));
+      seq(read_txn(b, 0, 1, BURST_INCR, rand_id()));
+    end
+    final_check(1);
+  endtask
+
+  task test_exclusive_and_attributes();
+    cml_axi_txn t;
+    line_addr_t lines[4];
+    predictable();
+    bound_on = 1;
+    for (int i = 0; i < 4; i++) lines[i] = line_at(set_at(i), 0);
+    for (int combo = 0; combo < 256; combo++) begin
+      if (combo % 3 == 0)
+        t = write_txn(lines[combo%4], combo % 2, 0, BURST_INCR, rand_id(), STRB_RANDOM);
+      else t = read_txn(lines[combo%4], 0, 1, BURST_INCR, rand_id());
+      t.lock  = combo[0];
+      t.cache = combo[4:1];
+      t.prot  = combo[7:5];
+      seq(t);
+    end
+    final_check(1);
+  endtask
+
+  // ORDERING
+  task test_per_id_order();
+    traffic_t cfg;
+    quiet_knobs();
+    bound_on = 1;
+    u_mem.rd_latency = 10;
+    u_mem.rd_jitter = 80;
+    u_mem.b_jitter = 30;
+    u_mem.r_interleave = 1;
+    cfg.requests = 1000;
+    cfg.write_pct = 30;
+    cfg.unsupported_pct = 2;
+    cfg.outstanding = 32;
+    cfg.sets = 40;
+    cfg.lines_per_set = 20;
+    cfg.id_pool = 4;
+    random_traffic(cfg);
+    final_check(1);
+  endtask
+
+  task test_rd_wr_same_line();
+    traffic_t cfg;
+    random_knobs(0);
+    cfg.requests = 800;
+    cfg.write_pct = 50;
+    cfg.unsupported_pct = 0;
+    cfg.outstanding = 16;
+    cfg.sets = 1;
+    cfg.lines_per_set = 2;
+    cfg.id_pool = 4;
+    random_traffic(cfg);
+    final_check(1);
+  endtask
+
+  task test_write_order_same_line();
+    cml_axi_txn t;
+    line_addr_t line;
+    quiet_knobs();
+    u_axi.w_early = 1;
+    line = line_at(set_at(0), 0);
+    for (int n = 0; n < 300; n++) begin
+      throttle(12);
+      if (n % 7 == 6) t = read_txn(line, n % 2, 1, BURST_WRAP, rand_id());
+      else t = write_txn(line, n % 2, $urandom_range(1), BURST_WRAP, rand_id(), STRB_RANDOM);
+      if (t.is_write && t.len == 0) t.burst = BURST_INCR;
+      if (t.is_write && t.len == 1) t.addr[5] = 1'b0;
+      issue(t);
+    end
+    final_check(1);
+  endtask
+
+  task test_random_id_miss_mix();
+    line_addr_t hits[$];
+    cml_axi_txn stream[$];
+    cml_axi_txn t;
+    longint first;
+    longint last;
+    int fresh;
+    quiet_knobs();
+    bound_on = 1;
+    u_mem.rd_latency = 52;
+    for (int i = 0; i < 64; i++) hits.push_back(line_at(set_at(i), 0));
+    warm(hits);
+    fresh = 0;
+    for (int n = 0; n < 1500; n++) begin
+      if ($urandom_range(99) < 70) begin
+        t = read_txn(line_at(set_at(64 + fresh), 1 + fresh / SETS), 0, 1, BURST_INCR, rand_id());
+        fresh++;
+      end else begin
+        t = read_txn(hits[$urandom_range(63)], 0, 1, BURST_INCR, rand_id());
+      end
+      issue(t);
+      stream.push_back(t);
+    end
+    wait_all(stream);
+    first = stream[0].t_addr;
+    last  = 0;
+    foreach (stream[i]) if (stream[i].t_addr > last) last = stream[i].t_addr;
+    $display("figure read_issue_per_cycle %0.3f", real'(stream.size()) / real'(last - first + 1));
+    final_check(0);
+  endtask
+
+  // MISS TRACKERS
+  // A miss and up to extra requests to the same line, issued back to back.
+  task merge_group(input int extra, output cml_axi_txn group[$], output int ar_base);
+    line_addr_t line;
+    cml_axi_txn t;
+    line = line_at(set_at(0), 0);
+    group.delete();
+    ar_base = u_mem.ar_log.size();
+    group.push_back(read_txn(line, 0, 1, BURST_INCR, 8'h10));
+    for (int i = 0; i < extra; i++) begin
+      case (i % 4)
+        0: t = read_txn(line, 1, 1, BURST_WRAP, 8'h11);
+        1: t = write_txn(line, 0, 0, BURST_INCR, 8'h12, STRB_RANDOM);
+        2: t = read_txn(line, 0, 0, BURST_INCR, 8'h13);
+        default: t = write_txn(line, 0, 1, BURST_INCR, 8'h14, STRB_WORDS);
+      endcase
+      group.push_back(t);
+    end
+    foreach (group[i]) issue_predicted(group[i]);
+    wait_all(group);
+    settle();
+    if (count_ars(ar_base, line) != 1) begin
+      tb_fail($sformatf(
+              "%0d ARs for a line with %0d merged requests", count_ars(ar_base, line), extra));
+    end
+  endtask
+
+  task test_mshr_merge();
+    cml_axi_txn group[$];
+    int ar_base;
+    predictable();
+    bound_on = 1;
+    u_mem.rd_latency = 100;
+    merge_group(4, group, ar_base);
+    foreach (group[i]) begin
+      if (group[i].is_write && group[i].t_last > u_mem.ar_log[ar_base].t_first) begin
+        tb_fail($sformatf(
+                "%s answered at %0d, after its fill started at %0d",
+                group[i].describe(),
+                group[i].t_last,
+                u_mem.ar_log[ar_base].t_first
+                ));
+      end
+    end
+    final_check(1);
+  endtask
+
+  task test_merge_full();
+    cml_axi_txn group[$];
+    int ar_base;
+    predictable();
+    bound_on = 1;
+    u_mem.rd_latency = 100;
+    merge_group(5, group, ar_base);
+    if (group[5].t_last < u_mem.ar_log[ar_base].t_done) begin
+      tb_fail("sixth request to a line completed before the fill");
+    end
+    final_check(1);
+  endtask
+
+  task test_set_full();
+    cml_axi_txn group[$];
+    cml_axi_txn t;
+    int ar_base;
+    int set;
+    longint fill_done;
+    quiet_knobs();
+    bound_on = 1;
+    u_mem.rd_latency = 200;
+    set = set_at(0);
+    ar_base = u_mem.ar_log.size();
+    // Distinct IDs, so that no miss waits behind another of its ID
+    for (int k = 0; k < 16; k++) begin
+      t = read_txn(line_at(set, k), 0, 1, BURST_INCR, axi_id_t'(64 + k));
+      issue(t);
+      group.push_back(t);
+    end
+    t = read_txn(line_at(set, 16), 0, 1, BURST_INCR, axi_id_t'(80));
+    issue(t);
+    group.push_back(t);
+    t = write_txn(line_at(set, 17), 0, 1, BURST_INCR, rand_id(), STRB_FULL);
+    issue(t);
+    group.push_back(t);
+    wait_all(group);
+    settle();
+    fill_done = first_fill_done(ar_base);
+    foreach (u_mem.ar_log[i]) begin
+      if (i >= ar_base && u_mem.ar_log[i].line == line_at(
+              set, 16
+          ) && u_mem.ar_log[i].t_ar < fill_done) begin
+        tb_fail("seventeenth miss to a full set sent its AR before any fill of the set finished");
+      end
+    end
+    if (group[17].t_last < fill_done) tb_fail("write to a full set finished before any fill");
+    final_check(1);
+  endtask
+
+  task test_mshr_full();
+    line_addr_t hot;
+    cml_axi_txn group[$];
+    cml_axi_txn t;
+    cml_axi_txn full_write;
+    int ar_base;
+    longint fill_done;
+    quiet_knobs();
+    bound_on = 1;
+    hot = line_at(set_at(100), 0);
+    warm('{hot});
+    u_mem.rd_latency = 300;
+    ar_base = u_mem.ar_log.size();
+    for (int i = 0; i < MSHRS + 2; i++) begin
+      t = read_txn(line_at(set_at(i), 1), 0, 1, BURST_INCR, rand_id());
+      issue(t);
+      group.push_back(t);
+    end
+    t = read_txn(hot, 0, 1, BURST_INCR, rand_id());
+    issue(t);
+    group.push_back(t);
+    // The full-line write sits at the AW queue head, ahead of a partial write that must wait
+    full_write = write_txn(line_at(set_at(201), 1), 0, 1, BURST_INCR, rand_id(), STRB_FULL);
+    issue(full_write);
+    group.push_back(full_write);
+    t = write_txn(line_at(set_at(200), 1), 0, 0, BURST_INCR, rand_id(), STRB_RANDOM);
+    issue(t);
+    group.push_back(t);
+    wait_all(group);
+    fill_done = first_fill_done(ar_base);
+    if (full_write.t_last > fill_done) begin
+      tb_fail($sformatf(
+              "full-line write with every MSHR busy answered at %0d, first fill done %0d",
+              full_write.t_last,
+              fill_done
+              ));
+    end
+    final_check(1);
+  endtask
+
+  task test_fill_interleave();
+    traffic_t cfg;
+    quiet_knobs();
+    u_mem.rd_latency = 0;
+    u_mem.rd_jitter = 30;
+    u_mem.r_interleave = 1;
+    u_mem.r_gap_pct = 30;
+    u_axi.r_ready_pct = 50;
+    for (int i = 0; i < 12; i++) begin
+      u_mem.inject_poison(line_at(set_at($urandom_range(63)), $urandom_range(7)),
+                          line_poison_t'(1 << $urandom_range(7)));
+      u_mem.rresp_error[line_at(set_at($urandom_range(63)), $urandom_range(7))] =
+          2'($urandom_range(1, 3));
+    end
+    cfg.requests = 800;
+    cfg.write_pct = 20;
+    cfg.unsupported_pct = 0;
+    cfg.outstanding = 40;
+    cfg.sets = 64;
+    cfg.lines_per_set = 8;
+    cfg.id_pool = 16;
+    random_traffic(cfg);
+    final_check(1);
+  endtask
+
+  task test_hit_on_victim();
+    int unsigned set;
+    line_addr_t victim;
+    cml_axi_txn miss;
+    cml_axi_txn again;
+    int ar_base;
+    predictable();
+    for (int dirty = 0; dirty < 2; dirty++) begin
+      set = set_at(dirty);
+      victim = line_at(set, 0);
+      if (dirty == 1) seq(write_txn(victim, 0, 1, BURST_INCR, rand_id(), STRB_FULL));
+      else seq(read_txn(victim, 0, 1, BURST_INCR, rand_id()));
+      fill_set(set, 1, 15);
+      u_mem.aw_stall = 1;
+      ar_base = u_mem.ar_log.size();
+      miss = read_txn(line_at(set, 16), 0, 1, BURST_INCR, rand_id());
+      again = read_txn(victim, 1, 1, BURST_WRAP, rand_id());
+      issue_predicted(miss);
+      if (model.find_way(set, victim) >= 0) tb_fail("test setup: victim not predicted");
+      issue_predicted(again);
+      wait_txn(miss);
+      wait_txn(again);
+      settle();
+      if (count_ars(ar_base, victim) != 1 - dirty) begin
+        tb_fail($sformatf(
+                "read right behind the eviction of a %s line sent %0d ARs",
+                pick(
+                    dirty == 1, "DIRTY", "CLEAN"
+                ),
+                count_ars(
+                    ar_base, victim
+                )
+                ));
+      end
+      u_mem.aw_stall = 0;
+      drain();
+    end
+    final_check(1);
+  endtask
+
+  task seq_random(input int requests, input int sets, input int lines_per_set, input int write_pct);
+    cml_axi_txn t;
+    for (int n = 0; n < requests; n++) begin
+      t = random_txn(
+          line_at(
+              set_at($urandom_range(sets - 1)), $urandom_range(lines_per_set - 1)
+          ),
+          $urandom_range(
+              99
+          ) < write_pct,
+          $urandom_range(
+              99
+          ) < 2,
+          rand_id()
+      );
+      seq(t);
+    end
+  endtask
+
+  task test_srrip_victims();
+    predictable();
+    bound_on = 1;
+    seq_random(700, 3, 24, 40);
+    final_check(1);
+  endtask
+
+  task test_search_victim_rule();
+    reg_write(REG_SWEEP, 32'h0);
+    model.search_enable = 1;
+    model.seq_mode = 1;
+    seq_random(700, 3, 24, 60);
+    final_check(1);
+  endtask
+
+  // HINTS
+  task test_hint_sideband();
+    traffic_t cfg;
+    bank_t bank;
+    predictable();
+    for (int n = 0; n < 8; n++) begin
+      model.masks[n] = {2'($urandom()), 32'($urandom())};
+      reg_write(REG_HASH_MASK_LO + 12'(8 * n), model.masks[n][31:0]);
+      reg_write(REG_HASH_MASK_HI + 12'(8 * n), 32'(model.masks[n][33:32]));
+    end
+    seq_random(300, 3, 20, 60);
+    setway(set_at(0), 3, 0);
+    setway(set_at(1), 5, 1);
+    drain();
+
+    // Set and clear of one bank in one cycle, then storms, with data checked throughout
+    model.seq_mode = 0;
+    for (int i = 0; i < 64; i++) begin
+      bank = bank_t'($urandom());
+      u_hint.peer_pulse[i%PEERS].push_back(bank);
+      u_hint.clear_pulse[bank[7:6]].push_back(bank[5:0]);
+      @(posedge clk);
+    end
+    reg_write(REG_CTRL, 32'h0);
+    reg_write(REG_SWEEP, 32'd1);
+    u_hint.peer_pct  = 60;
+    u_hint.clear_pct = 60;
+    random_knobs(0);
+    cfg.requests = 800;
+    cfg.write_pct = 60;
+    cfg.unsupported_pct = 0;
+    cfg.outstanding = 16;
+    cfg.sets = 4;
+    cfg.lines_per_set = 24;
+    cfg.id_pool = 8;
+    random_traffic(cfg);
+    u_hint.peer_pct  = 0;
+    u_hint.clear_pct = 0;
+    final_check(1);
+  endtask
+
+  // MAINTENANCE
+  task test_setway_ops();
+    int unsigned set;
+    int way;
+    logic [31:0] value;
+    line_addr_t line;
+    cml_axi_txn t;
+    predictable();
+    reg_write(REG_IRQ_ENABLE, 32'h8);
+    set = set_at(0);
+    fill_set(set, 0, 15);
+    for (int k = 0; k < 6; k++)
+      seq(write_txn(line_at(set, k), 0, 1, BURST_INCR, rand_id(), STRB_RANDOM));
+
+    // INVALID, CLEAN and DIRTY ways, clean and clean-and-invalidate
+    setway(set, 15, 0);
+    setway(set, 15, 1);
+    setway(set, 10, 0);
+    setway(set, 11, 1);
+    setway(set, 0, 0);
+    setway(set, 1, 1);
+    seq(read_txn(line_at(set, 0), 0, 1, BURST_INCR, rand_id()));
+    seq(read_txn(line_at(set, 1), 0, 1, BURST_INCR, rand_id()));
+    seq(read_txn(line_at(set, 11), 0, 1, BURST_INCR, rand_id()));
+    reg_expect(REG_IRQ_STATUS, 32'h8, "SETWAY_DONE status");
+    repeat (2) @(posedge clk);
+    if (irq !== 1'b1) tb_fail("o_irq low with SETWAY_DONE enabled");
+    reg_write(REG_IRQ_STATUS, 32'h8);
+
+    // A GO while busy is ignored, fields included
+    way = model.find_way(set, line_at(set, 2));
+    u_mem.aw_stall = 1;
+    setway_start(set, way, 0);
+    reg_write(REG_SETWAY_CTRL, 32'h8100_0000 | 32'(set_at(5)));
+    reg_read(REG_SETWAY_CTRL, value);
+    if (value[10:0] != 11'(set) || value[19:16] != 4'(way) || value[24]) begin
+      tb_fail($sformatf("SETWAY_CTRL %08h after a write while busy", value));
+    end
+    reg_expect(REG_SETWAY_STATUS, 32'h1, "BUSY with the write-back stalled");
+    u_mem.aw_stall = 0;
+    setway_wait(set, way);
+    drain();
+
+    // Reserved way: the step waits for the fill and acts on the new line
+    u_mem.rd_latency = 150;
+    line = line_at(set, 30);
+    t = read_txn(line, 0, 1, BURST_INCR, rand_id());
+    issue_predicted(t);
+    way = model.find_way(set, line);
+    repeat (20) @(posedge clk);
+    setway(set, way, 1);
+    wait_txn(t);
+    settle();
+    seq(read_txn(line, 0, 1, BURST_INCR, rand_id()));
+    u_mem.rd_latency = 20;
+    final_check(1);
+  endtask
+
+  task test_setway_busy_until_b();
+    int unsigned set;
+    line_addr_t d;
+    line_addr_t others[2];
+    logic [31:0] status;
+    predictable();
+    set = set_at(0);
+    d   = line_at(set, 0);
+    seq(write_txn(d, 0, 1, BURST_INCR, rand_id(), STRB_FULL));
+    // Two evictions whose B is held keep other entries occupied
+    for (int i = 0; i < 2; i++) begin
+      others[i] = line_at(set_at(1 + i), 0);
+      seq(write_txn(others[i], 0, 1, BURST_INCR, rand_id(), STRB_FULL));
+      fill_set(set_at(1 + i), 1, 15);
+      u_mem.b_hold[others[i]] = 1;
+      seq(read_txn(line_at(set_at(1 + i), 16), 0, 1, BURST_INCR, rand_id()));
+      if (model.find_way(set_at(1 + i), others[i]) >= 0) tb_fail("test setup: line not evicted");
+    end
+    u_mem.b_hold[d] = 1;
+    setway_start(set, model.find_way(set, d), 0);
+    repeat (200) @(posedge clk);
+    reg_expect(REG_SETWAY_STATUS, 32'h1, "BUSY with the step's B held");
+    u_mem.b_hold[d] = 0;
+    repeat (100) @(posedge clk);
+    reg_expect(REG_SETWAY_STATUS, 32'h1, "BUSY with older write-backs still waiting for B");
+    u_mem.b_hold.delete();
+    setway_wait(set, 0);
+    model.check_memory(d, u_mem.peek_data(d), u_mem.peek_poison(d));
+    final_check(1);
+  endtask
+
+  task test_clean_all_basic();
+    predictable();
+    bound_on = 1;
+    reg_write(REG_IRQ_ENABLE, 32'h4);
+    seq_random(300, 6, 20, 70);
+    drain();
+    clean_all_checked();
+    if (model.dirty_lines() != 0) tb_fail("model still holds DIRTY lines after clean-all");
+    reg_expect(REG_IRQ_STATUS, 32'h4, "CLEANALL_DONE status");
+    repeat (2) @(posedge clk);
+    if (irq !== 1'b1) tb_fail("o_irq low with CLEANALL_DONE enabled");
+    final_check(1);
+  endtask
+
+  task test_clean_all_aw_stall();
+    int unsigned set;
+    logic [31:0] status;
+    longint t_go;
+    line_addr_t keys[$];
+    cml_axi_txn t;
+    model.seq_mode = 0;
+    set = SETS - 1;
+    for (int k = 0; k < 16; k++) do_write_full(line_at(set, k));
+    for (int k = 0; k < 4; k++) do_write_full(line_at(3, k));
+    drain();
+    u_mem.aw_stall = 1;
+    t_go = cycle_count;
+    reg_write(REG_CLEANALL_CTRL, 32'h1);
+    t = write_txn(line_at(set, 20), 0, 1, BURST_INCR, rand_id(), STRB_FULL);
+    issue(t);
+    repeat (3000) @(posedge clk);
+    reg_read(REG_CLEANALL_STATUS, status);
+    if (status[1]) tb_fail("clean-all DONE with write-backs stalled on AW");
+    u_mem.aw_stall = 0;
+    forever begin
+      reg_read(REG_CLEANALL_STATUS, status);
+      if (!status[0] && status[1]) break;
+      if (cycle_count - t_go > longint'(SETS) * (128 + memory_latency()) + 4000) begin
+        tb_fail("clean-all not done after the AW stall ended");
+      end
+    end
+    foreach (model.lines[line]) keys.push_back(line);
+    foreach (keys[i]) begin
+      model.check_memory_floor(keys[i], t_go, u_mem.peek_data(keys[i]), u_mem.peek_poison(keys[i]));
+    end
+    wait_txn(t);
+    final_check(1);
+  endtask
+
+  task do_write_full(input line_addr_t line);
+    cml_axi_txn t;
+    t = write_txn(line, 0, 1, BURST_INCR, rand_id(), STRB_FULL);
+    issue(t);
+    wait_txn(t);
+  endtask
+
+  task test_clean_all_misses_in_flight();
+    traffic_t cfg;
+    model.seq_mode = 0;
+    quiet_knobs();
+    u_mem.rd_latency = 80;
+    u_mem.rd_jitter = 40;
+    cfg.requests = 300;
+    cfg.write_pct = 50;
+    cfg.unsupported_pct = 0;
+    cfg.outstanding = 24;
+    cfg.sets = 8;
+    cfg.lines_per_set = 24;
+    cfg.id_pool = 8;
+    random_traffic(cfg);
+    for (int round = 0; round < 3; round++) begin
+      fork
+        random_traffic(cfg);
+        begin
+          longint start;
+          start = cycle_count;
+          while (u_mem.rd_list.size() < 4 && cycle_count - start < 400) @(posedge clk);
+          tb_note($sformatf("clean-all started with %0d fills in flight", u_mem.rd_list.size()));
+          clean_all_checked();
+        end
+      join
+    end
+    final_check(1);
+  endtask
+
+  task test_wb_bresp_error();
+    int unsigned set;
+    line_addr_t lines[3];
+    logic [31:0] info;
+    predictable();
+    set = set_at(0);
+    for (int i = 0; i < 3; i++) lines[i] = line_at(set_at(i), 0);
+    u_mem.bresp_error[lines[0]] = RESP_SLVERR;
+    u_mem.bresp_error[lines[1]] = RESP_DECERR;
+    u_mem.bresp_error[lines[2]] = RESP_SLVERR;
+
+    // Eviction
+    seq(write_txn(lines[0], 0, 1, BURST_INCR, 8'h81, STRB_FULL));
+    fill_set(set, 1, 15);
+    seq(read_txn(line_at(set, 16), 0, 1, BURST_INCR, 8'h82));
+    drain();
+    reg_read(REG_ERR_INFO, info);
+    if (!info[0] || info[7:4] != 4'd9)
+      tb_fail($sformatf("ERR_INFO %08h after an eviction B error", info));
+    if (info[11:8] != 0) tb_fail($sformatf("ERR_INFO %08h: write-back events log way 0", info));
+    reg_expect(REG_ERR_LINE_LO, 32'(lines[0]), "line of the write-back error");
+    reg_expect(REG_ERR_LINE_HI, 32'(lines[0][39:32]), "line of the write-back error");
+    reg_expect(REG_IRQ_STATUS, 32'h2, "UE status after a write-back error");
+    reg_write(REG_ERR_INFO, 32'h1);
+    reg_write(REG_IRQ_STATUS, 32'hF);
+
+    // Set/way operation
+    seq(write_txn(lines[1], 0, 1, BURST_INCR, 8'h83, STRB_FULL));
+    setway(set_at(1), model.find_way(set_at(1), lines[1]), 0);
+    reg_expect(REG_SETWAY_STATUS, 32'h2, "set/way FAIL after DECERR");
+    reg_read(REG_ERR_INFO, info);
+    if (!info[0] || info[7:4] != 4'd9)
+      tb_fail($sformatf("ERR_INFO %08h after a set/way B error", info));
+    reg_write(REG_ERR_INFO, 32'h1);
+
+    // Clean-all
+    seq(write_txn(lines[2], 1, 0, BURST_INCR, 8'h84, STRB_RANDOM));
+    drain();
+    clean_all(1);
+    reg_read(REG_ERR_INFO, info);
+    if (!info[0] || info[7:4] != 4'd9)
+      tb_fail($sformatf("ERR_INFO %08h after a clean-all B error", info));
+    reg_write(REG_ERR_INFO, 32'h1);
+    u_mem.bresp_error.delete();
+    final_check(1);
+  endtask
+
+  task test_random_maintenance();
+    traffic_t cfg;
+    random_knobs(0);
+    cfg.requests = 1500;
+    cfg.write_pct = 50;
+    cfg.unsupported_pct = 2;
+    cfg.outstanding = 20;
+    cfg.sets = 6;
+    cfg.lines_per_set = 24;
+    cfg.id_pool = 8;
+    fork
+      random_traffic(cfg);
+      begin
+        while (u_axi.pending() == 0) @(posedge clk);
+        for (int i = 0; i < 12; i++) begin
+          repeat ($urandom_range(200, 800)) @(posedge clk);
+          if (i % 4 == 3) clean_all_checked();
+          else setway(set_at($urandom_range(5)), $urandom_range(WAYS - 1), $urandom_range(1) == 1);
+        end
+      end
+    join
+    final_check(1);
+  endtask
+
+  task test_random_errors();
+    traffic_t cfg;
+    random_knobs(0);
+    for (int i = 0; i < 10; i++) begin
+      u_mem.inject_poison(line_at(set_at($urandom_range(5)), $urandom_range(23)),
+                          line_poison_t'($urandom()));
+      u_mem.rresp_error[line_at(set_at($urandom_range(5)), $urandom_range(23))] =
+          2'($urandom_range(1, 3));
+    end
+    cfg.requests = 1500;
+    cfg.write_pct = 50;
+    cfg.unsupported_pct = 2;
+    cfg.outstanding = 20;
+    cfg.sets = 6;
+    cfg.lines_per_set = 24;
+    cfg.id_pool = 8;
+    random_traffic(cfg);
+    final_check(1);
+  endtask
+
+  // BANK SPREAD
+  typedef struct {
+    line_addr_t line;
+    bit write;
+  } spread_request_t;
+
+  // Runs one request list from sixteen requesters and returns the mean distinct banks per
+  // drain start and the read hit rate in percent.
+  task spread_run(input bit search_off, input spread_request_t requests[$], output real banks,
+                  output real hit_rate);
+    axi_id_t ids[16];
+    cml_axi_txn t;
+    int reads;
+    int ar_base;
+    int drain_base;
+    longint bank_base;
+    reset_slice(4);
+    wait_init();
+    reg_write(REG_CTRL, 32'(search_off));
+    for (int n = 0; n < 8; n++) u_mem.controller_masks[n] = model.masks[n];
+    u_mem.controller_on = 1;
+    u_hint.peer_slices = 15;
+    u_hint.slice_pct = 2;
+    for (int i = 0; i < 16; i++) ids[i] = axi_id_t'(16 * i + 3);
+    reads = 0;
+    ar_base = u_mem.ar_log.size();
+    drain_base = u_mem.drains;
+    bank_base = u_mem.drain_bank_sum;
+    foreach (requests[n]) begin
+      throttle(32);
+      if (requests[n].write) begin
+        t = write_txn(requests[n].line, 0, 1, BURST_INCR, ids[n%16], STRB_FULL);
+      end else begin
+        t = read_txn(requests[n].line, 0, 1, BURST_INCR, ids[n%16]);
+        reads++;
+      end
+      issue(t);
+    end
+    drain();
+    u_hint.peer_slices = 0;
+    if (u_mem.drains == drain_base) tb_fail("the controller model never started a drain");
+    banks = real'(u_mem.drain_bank_sum - bank_base) / real'(u_mem.drains - drain_base);
+    hit_rate = 100.0 * (1.0 - real'(u_mem.ar_log.size() - ar_base) / real'(reads));
+    tb_note($sformatf(
+            "search %s: %0d drains, %0.2f banks per drain start, read hit rate %0.2f%%",
+            pick(
+                search_off, "off", "on"
+            ),
+            u_mem.drains - drain_base,
+            banks,
+            hit_rate
+            ));
+  endtask
+
+  task test_search_bank_spread();
+    line_addr_t footprint[$];
+    spread_request_t requests[$];
+    spread_request_t request;
+    real banks_on;
+    real banks_off;
+    real hits_on;
+    real hits_off;
+    logic [63:0] tag_mask;
+
+    // Four times the capacity, with tags spread over every hashed address bit
+    tag_mask = (64'd1 << (TAG_W < 28 ? TAG_W : 28)) - 1;
+    for (int i = 0; i < 4 * SETS * WAYS; i++)
+      footprint.push_back(tb_line_of(rand64() & tag_mask, i % SETS));
+    for (int n = 0; n < 4 * SETS * WAYS; n++) begin
+      request.line  = footprint[$urandom_range(footprint.size()-1)];
+      request.write = ($urandom_range(99) < 70);
+      requests.push_back(request);
+    end
+    spread_run(1, requests, banks_off, hits_off);
+    spread_run(0, requests, banks_on, hits_on);
+    $display("figure drain_banks_search_off %0.2f", banks_off);
+    $display("figure drain_banks_search_on %0.2f", banks_on);
+    $display("figure drain_banks_gain_percent %0.1f", 100.0 * (banks_on / banks_off - 1.0));
+    $display("figure hit_rate_delta_points %0.2f", hits_on - hits_off);
+    if (banks_on < 1.2 * banks_off) begin
+      tb_fail($sformatf(
+              "distinct banks per drain %0.2f with the search against %0.2f without, target +20%%",
+              banks_on,
+              banks_off
+              ));
+    end
+    if (hits_on - hits_off > 1.0 || hits_off - hits_on > 1.0) begin
+      tb_fail($sformatf(
+              "hit rate %0.2f%% with the search against %0.2f%% without", hits_on, hits_off));
+    end
+    final_check(0);
+  endtask
+
+  // DISPATCH
+  task run_test(input string name);
+    case (name)
+      "smoke": test_smoke();
+      "rd_hit_latency": test_rd_hit_latency();
+      "rd_hit_stream_busy": test_rd_hit_stream_busy();
+      "same_id_hit_stream": test_same_id_hit_stream();
+      "wrap_incr_alternate": test_wrap_incr_alternate();
+      "unsupported_requests": test_unsupported_requests();
+      "victim_fence_r_stall": test_victim_fence_r_stall();
+      "wbq_forward": test_wbq_forward();
+      "evict_refill_reevict": test_evict_refill_reevict();
+      "wbq_pin_b_race": test_wbq_pin_b_race();
+      "id_wait_buffer_full": test_id_wait_buffer_full();
+      "miss_stream_bandwidth": test_miss_stream_bandwidth();
+      "eviction_heavy": test_eviction_heavy();
+      "random_mix": test_random_mix(0);
+      "random_backpressure": test_random_mix(1);
+      "reset_mid_traffic": test_reset_mid_traffic();
+      "reset_during_init": test_reset_during_init();
+      "no_accept_in_reset_init": test_no_accept_in_reset_init();
+      "apb_basic": test_apb_basic(0);
+      "apb_registers": test_apb_basic(1);
+      "reset_first_access": test_reset_first_access();
+      "poison_roundtrip": test_poison_roundtrip();
+      "burst_shapes": test_burst_shapes();
+      "exclusive_and_attributes": test_exclusive_and_attributes();
+      "per_id_order": test_per_id_order();
+      "rd_wr_same_line": test_rd_wr_same_line();
+      "write_order_same_line": test_write_order_same_line();
+      "random_id_miss_mix": test_random_id_miss_mix();
+      "mshr_merge": test_mshr_merge();
+      "merge_full": test_merge_full();
+      "set_full": test_set_full();
+      "mshr_full": test_mshr_full();
+      "fill_interleave": test_fill_interleave();
+      "hit_on_victim": test_hit_on_victim();
+      "srrip_victims": test_srrip_victims();
+      "search_victim_rule": test_search_victim_rule();
+      "hint_sideband": test_hint_sideband();
+      "setway_ops": test_setway_ops();
+      "setway_busy_until_b": test_setway_busy_until_b();
+      "clean_all_basic": test_clean_all_basic();
+      "clean_all_aw_stall": test_clean_all_aw_stall();
+      "clean_all_misses_in_flight": test_clean_all_misses_in_flight();
+      "wb_bresp_error": test_wb_bresp_error();
+      "random_maintenance": test_random_maintenance();
+      "random_errors": test_random_errors();
+      "search_bank_spread": test_search_bank_spread();
+      default: tb_fail($sformatf("unknown test %s", name));
+    endcase
+  endtask
+endclass
