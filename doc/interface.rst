@@ -1296,3 +1296,39 @@ State after reset and initialization:
 
 An access in the first cycle after the initialization behaves like any other: a read misses,
 sends one AR and returns memory data, and a write allocates way 0 of its set.
+
+Array access for error injection
+--------------------------------
+
+Testbenches inject array errors by flipping stored bits in the simulation model of the RAM
+wrapper. This is a simulation hook only. The product has no error-injection switch, and under
+``SYNTHESIS`` the arrays are ASAP7 macros with no such path. Paths are relative to the slice
+instance. Every array below is a ``memory`` array of ``cml_sram_1p`` in the instance
+``g_flops``, written and read one word per index.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Array
+     - Path
+     - Index
+     - Word layout, low bits first
+   * - Tag row
+     - ``u_tag_pipe.u_tag_ram.g_flops.memory``
+     - set
+     - way *w* at bits [*w* x ``TAG_ENTRY_W`` +: ``TAG_ENTRY_W``], each entry as tag
+       (``TAG_W``), state (2 bits: 0 INVALID, 1 CLEAN, 2 DIRTY), check bits (``TAG_CHECK_W``)
+   * - Data beat *b* (PA[5] = *b*)
+     - ``u_data.g_bank[b].u_sram.g_flops.memory``
+     - {set, way}
+     - four 72-bit words, word *k* (PA[4:3] = *k*) at bits [72 x *k* +: 72] as data (64 bits),
+       then check bits (8)
+   * - WBQ beat *b*
+     - ``u_wbq.g_bank[b].u_sram.g_flops.memory``
+     - write-back entry (AWID)
+     - as the data beat
+
+A flip is seen by the next read of that word. One flipped bit in a tag entry or data word is a
+correctable error, two are uncorrectable. The way that holds a line is visible at the ports
+only through the victim rule, so tests that target a line's entry first place the line in a
+known way (for example the first allocation in an empty set takes way 0).
