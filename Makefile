@@ -5,7 +5,7 @@ BUILD ?= build
 JOBS ?= $(shell nproc)
 BUILDS := rtl/cml_llc.f rtl/cml_llc_layout.f
 
-.PHONY: all lint test elab model synth clean
+.PHONY: all lint test elab coverage formal mutants model synth clean
 
 all: lint test elab
 
@@ -35,6 +35,10 @@ elab:
 	  ELAB_LIST=$$list ELAB_OUT=$$out yosys -q -l $$out/yosys.log -c scripts/elab.tcl || failed=1; \
 	done; \
 	exit $$failed
+
+# COVERAGE
+coverage:
+	python3 scripts/coverage.py --jobs $(JOBS) --build $(BUILD)/coverage
 
 # PROTOCOL MODELS
 model:
