@@ -18,6 +18,8 @@ module cml_hint_gen
   int unsigned slice_pct = 0;  // chance per cycle and generator
   int unsigned peers_dropped = 0;
   int unsigned clear_pct = 0;
+  bit peer_hold = 0;  // peer input 0 announces peer_hold_bank every cycle
+  bank_t peer_hold_bank = '0;
   int unsigned hints_seen = 0;
   longint last_hint = -10;
   bank_t hint_log[$];
@@ -37,7 +39,10 @@ module cml_hint_gen
       if (p < announced.size()) peer_pulse[p].push_front(announced[p]);
     end
     for (int p = 0; p < PEERS; p++) begin
-      if (peer_pulse[p].size() > 0) begin
+      if (p == 0 && peer_hold) begin
+        o_peer_valid[p] <= 1'b1;
+        o_peer_bank[p]  <= peer_hold_bank;
+      end else if (peer_pulse[p].size() > 0) begin
         o_peer_valid[p] <= 1'b1;
         o_peer_bank[p]  <= peer_pulse[p].pop_front();
       end else begin

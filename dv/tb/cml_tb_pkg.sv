@@ -307,6 +307,10 @@ package cml_tb_pkg;
     int wb_in_flight[line_addr_t];  // write-backs seen on W and not yet answered with B
     longint wbq_last_b[line_addr_t];
     logic [BANK_W-1:0] exp_hint[$];
+    // The next DIRTY victim has a corrected tag error, so its hint and tracker bit carry the
+    // bank of the stored bits, as the specification allows.
+    bit raw_bank_next_valid;
+    logic [BANK_W-1:0] raw_bank_next;
 
     // Statistics
     int unsigned reads_checked;
@@ -332,6 +336,7 @@ package cml_tb_pkg;
       wb_in_flight.delete();
       wbq_last_b.delete();
       exp_hint.delete();
+      raw_bank_next_valid = 0;
       for (int s = 0; s < SETS; s++) begin
         for (int w = 0; w < WAYS; w++) begin
           tag_line[s][w] = '0;
@@ -356,6 +361,31 @@ package cml_tb_pkg;
 
     function version_t newest(input line_addr_t line);
       return lines[line].ver[$];
+    endfunction
+
+    // A cached copy that was lost restarts the line from the memory image.
+    function void drop_line(input line_addr_t line, input line_data_t data,
+                            input line_poison_t poison);
+      string suffix;
+      string stale  [$];
+      lines[line] = new(data, poison);
+      suffix = $sformatf("_%0h", line);
+      foreach (id_floor[key]) begin
+        if (key.len() > suffix.len() && key.substr(
+                key.len() - suffix.len(), key.len() - 1
+            ) == suffix) begin
+          stale.push_back(key);
+        end
+      end
+      foreach (stale[i]) id_floor.delete(stale[i]);
+    endfunction
+
+    // An uncorrectable word reads as poisoned from the newest version on.
+    function void poison_word(input line_addr_t line, input int word);
+      version_t v;
+      v = lines[line].ver[$];
+      v.poison[word] = 1'b1;
+      lines[line].ver[lines[line].ver.size()-1] = v;
     endfunction
 
     // WRITES
@@ -713,6 +743,10 @@ package cml_tb_pkg;
       entry.line = tag_line[set][way];
       entry.version = lines[entry.line].ver.size() - 1;
       entry.bank = bank(entry.line);
+      if (raw_bank_next_valid) begin
+        entry.bank = raw_bank_next;
+        raw_bank_next_valid = 0;
+      end
       entry.any_order = any_order;
       exp_wb.push_back(entry);
       exp_hint.push_back(entry.bank);

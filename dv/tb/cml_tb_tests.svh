@@ -1179,6 +1179,24 @@ class cml_tb_runner;
       first_access_after_reset(round % 2 == 1, 1);
       drain();
     end
+
+    // Hint inputs busy through the reset, then an access in the first cycle after the bound
+    model.seq_mode = 0;
+    random_knobs(0);
+    traffic_stop = 0;
+    traffic_done = 0;
+    fork
+      begin
+        random_traffic(cfg);
+        traffic_done = 1;
+      end
+    join_none
+    repeat ($urandom_range(400, 3000)) @(posedge clk);
+    traffic_stop = 1;
+    reset_with_hints($urandom_range(1, 5), bank_t'($urandom()), 0);
+    while (!traffic_done) @(posedge clk);
+    access_at_init_end();
+    drain();
     model.seq_mode = 0;
     final_check(1);
   endtask
@@ -1213,6 +1231,13 @@ class cml_tb_runner;
     if (accept_cycle > int'(SETS) + 8) tb_fail($sformatf("AR accepted in cycle %0d", accept_cycle));
     accept_cycle = int'(w.t_addr - release_cycle + 1);
     if (accept_cycle > int'(SETS) + 8) tb_fail($sformatf("AW accepted in cycle %0d", accept_cycle));
+
+    // Restart once more, then an access in the first cycle after the bound
+    drain();
+    reset_slice(2);
+    while (init_cycle() < int'(SETS) / 3) @(posedge clk);
+    reset_slice(1);
+    access_at_init_end();
     final_check(1);
   endtask
 
@@ -1996,6 +2021,7 @@ class cml_tb_runner;
     u_mem.b_hold.delete();
     setway_wait(set, 0);
     model.check_memory(d, u_mem.peek_data(d), u_mem.peek_poison(d));
+    setway_busy_stalls();
     final_check(1);
   endtask
 
@@ -2268,6 +2294,1079 @@ class cml_tb_runner;
     final_check(0);
   endtask
 
+  // ERROR INJECTION
+  localparam int WORD_ECC_W = WORD_W + WORD_CHECK_W;
+
+  // Bits are flipped in the RAM models at a falling edge while the set is idle, so the next
+  // read of the word sees them. Entry bits: tag, then state, then check bits. Word bits: 64
+  // data bits, then 8 check bits.
+  task flip_tag(input int unsigned set, input int unsigned way, input int bit_a,
+                input int bit_b = -1);
+    logic [TAG_ROW_W-1:0] row;
+    @(negedge clk);
+    row = u_dut.u_tag_pipe.u_tag_ram.g_flops.memory[set];
+    row[way*TAG_ENTRY_W+bit_a] = ~row[way*TAG_ENTRY_W+bit_a];
+    if (bit_b >= 0) row[way*TAG_ENTRY_W+bit_b] = ~row[way*TAG_ENTRY_W+bit_b];
+    u_dut.u_tag_pipe.u_tag_ram.g_flops.memory[set] = row;
+    tb_trace($sformatf("tag flip set %0d way %0d bits %0d %0d", set, way, bit_a, bit_b));
+  endtask
+
+  function logic [BEAT_ECC_W-1:0] flip_word(input logic [BEAT_ECC_W-1:0] value, input int word,
+                                            input int bit_a, input int bit_b);
+    value[WORD_ECC_W*word+bit_a] = ~value[WORD_ECC_W*word+bit_a];
+    if (bit_b >= 0) value[WORD_ECC_W*word+bit_b] = ~value[WORD_ECC_W*word+bit_b];
+    return value;
+  endfunction
+
+  task flip_data(input int unsigned set, input int unsigned way, input int beat, input int word,
+                 input int bit_a, input int bit_b = -1);
+    int unsigned index;
+    index = set * WAYS + way;
+    @(negedge clk);
+    if (beat == 0) begin
+      u_dut.u_data.g_bank[0].u_sram.g_flops.memory[index] =
+          flip_word(u_dut.u_data.g_bank[0].u_sram.g_flops.memory[index], word, bit_a, bit_b);
+    end else begin
+      u_dut.u_data.g_bank[1].u_sram.g_flops.memory[index] =
+          flip_word(u_dut.u_data.g_bank[1].u_sram.g_flops.memory[index], word, bit_a, bit_b);
+    end
+  endtask
+
+  task flip_wbq(input int entry, input int beat, input int word, input int bit_a,
+                input int bit_b = -1);
+    @(negedge clk);
+    if (beat == 0) begin
+      u_dut.u_wbq.g_bank[0].u_sram.g_flops.memory[entry] =
+          flip_word(u_dut.u_wbq.g_bank[0].u_sram.g_flops.memory[entry], word, bit_a, bit_b);
+    end else begin
+      u_dut.u_wbq.g_bank[1].u_sram.g_flops.memory[entry] =
+          flip_word(u_dut.u_wbq.g_bank[1].u_sram.g_flops.memory[entry], word, bit_a, bit_b);
+    end
+  endtask
+
+  // The WBQ entry whose data words equal the given line, or -1.
+  function int wbq_entry_of(input line_data_t data);
+    logic [BEAT_ECC_W-1:0] beat[BEATS];
+    int found;
+    bit same;
+    found = -1;
+    for (int entry = 0; entry < WBQ_ENTRIES; entry++) begin
+      beat[0] = u_dut.u_wbq.g_bank[0].u_sram.g_flops.memory[entry];
+      beat[1] = u_dut.u_wbq.g_bank[1].u_sram.g_flops.memory[entry];
+      same = 1;
+      for (int w = 0; w < LINE_WORDS; w++) begin
+        if (beat[w/WORDS_PER_BEAT][WORD_ECC_W*(w%WORDS_PER_BEAT)+:WORD_W] !== data[64*w+:64])
+          same = 0;
+      end
+      if (same) begin
+        if (found >= 0) return -2;
+        found = entry;
+      end
+    end
+    return found;
+  endfunction
+
+  // Tag and data events log the set alone.
+  function line_addr_t set_line(input int unsigned set);
+    return tb_line_of(64'd0, set);
+  endfunction
+
+  // ERROR LOG
+  task clear_errors();
+    reg_write(REG_ERR_INFO, 32'h1);
+    reg_write(REG_ERR_COUNT, 32'h0);
+    reg_write(REG_IRQ_STATUS, 32'hF);
+  endtask
+
+  task expect_error(input err_kind_e kind, input line_addr_t line, input int way,
+                    input int overflow, input string what);
+    logic [31:0] info;
+    reg_read(REG_ERR_INFO, info);
+    if (!info[0] || info[7:4] != kind || info[11:8] != 4'(way) ||
+        (overflow >= 0 && info[1] != overflow[0])) begin
+      tb_fail($sformatf(
+              "%s: ERR_INFO %08h, expected valid, kind %0d, way %0d, overflow %0d",
+              what,
+              info,
+              kind,
+              way,
+              overflow
+              ));
+    end
+    reg_expect(REG_ERR_LINE_LO, 32'(line), {what, ", line bits [31:0]"});
+    reg_expect(REG_ERR_LINE_HI, 32'(line[39:32]), {what, ", line bits [39:32]"});
+  endtask
+
+  task expect_counts(input int ce, input int ue, input string what);
+    reg_expect(REG_ERR_COUNT, {16'(ue), 16'(ce)}, {what, ", ERR_COUNT"});
+  endtask
+
+  task read_counts(output int ce, output int ue);
+    logic [31:0] value;
+    reg_read(REG_ERR_COUNT, value);
+    ce = int'(value[15:0]);
+    ue = int'(value[31:16]);
+  endtask
+
+  task expect_resp(input cml_axi_txn t, input logic [1:0] first, input logic [1:0] second,
+                   input string what);
+    if (t.rresp[0] != first || (t.len == 1 && t.rresp[1] != second)) begin
+      tb_fail($sformatf(
+              "%s: %s RRESP %0d,%0d, expected %0d,%0d",
+              what,
+              t.describe(),
+              t.rresp[0],
+              (t.len == 1) ? t.rresp[1] : 2'd0,
+              first,
+              second
+              ));
+    end
+  endtask
+
+  // TAG ERRORS
+  task test_ecc_tag_errors();
+    int unsigned set;
+    line_addr_t a;
+    line_addr_t b;
+    int aw_base;
+    int ar_base;
+    predictable();
+    bound_on = 1;
+    set = set_at(0);
+    a = line_at(set, 0);
+    b = line_at(set, 1);
+    seq(read_txn(a, 0, 1, BURST_INCR, rand_id()));
+    if (model.find_way(set, a) != 0) tb_fail("test setup: A not predicted in way 0");
+
+    // Single-bit errors in tag, check and state bits of a valid entry
+    flip_tag(set, 0, 5);
+    seq(read_txn(a, 0, 1, BURST_INCR, rand_id()));
+    expect_error(ERR_TAG_CE, set_line(set), 0, 0, "tag bit flipped in way 0");
+    expect_counts(1, 0, "tag CE");
+    reg_expect(REG_IRQ_STATUS, 32'h1, "CE status after a tag CE");
+    seq(read_txn(a, 1, 1, BURST_WRAP, rand_id()));
+    expect_counts(1, 0, "second hit after a tag CE (corrected entry written back)");
+    clear_errors();
+    flip_tag(set, 0, TAG_W + STATE_W + 2);
+    seq(read_txn(a, 0, 0, BURST_INCR, rand_id()));
+    expect_error(ERR_TAG_CE, set_line(set), 0, 0, "check bit flipped in way 0");
+    clear_errors();
+    flip_tag(set, 0, TAG_W);
+    seq(read_txn(a, 0, 0, BURST_INCR, rand_id()));
+    expect_error(ERR_TAG_CE, set_line(set), 0, 0, "state bit flipped in way 0");
+
+    // INVALID entries: a flipped state bit must not make a way valid
+    clear_errors();
+    flip_tag(set, 9, TAG_W);
+    seq(read_txn(a, 0, 1, BURST_INCR, rand_id()));
+    expect_error(ERR_TAG_CE, set_line(set), 9, 0, "state bit flipped in INVALID way 9");
+    seq(read_txn(a, 0, 1, BURST_INCR, rand_id()));
+    expect_counts(1, 0, "tag CE in way 9 written back");
+
+    // Two correctable entries in one pass are one event at the lowest way
+    clear_errors();
+    flip_tag(set, 6, 1);
+    flip_tag(set, 3, 20);
+    seq(read_txn(a, 0, 1, BURST_INCR, rand_id()));
+    expect_error(ERR_TAG_CE, set_line(set), 3, 0, "tag CEs in ways 3 and 6");
+    expect_counts(1, 0, "tag CEs in one pass");
+
+    // Double-bit error in a DIRTY entry: the line is dropped without write-back
+    clear_errors();
+    seq(write_txn(b, 0, 1, BURST_INCR, rand_id(), STRB_FULL));
+    if (model.find_way(set, b) != 1) tb_fail("test setup: B not predicted in way 1");
+    flip_tag(set, 1, 2, TAG_W + 1);
+    model.state[set][1] = LINE_INVALID;
+    model.drop_line(b, u_mem.peek_data(b), u_mem.peek_poison(b));
+    aw_base = u_mem.aw_count;
+    ar_base = u_mem.ar_log.size();
+    seq(read_txn(b, 0, 1, BURST_INCR, rand_id()));
+    expect_error(ERR_TAG_UE, set_line(set), 1, 0, "double-bit error in DIRTY way 1");
+    expect_counts(0, 1, "tag UE");
+    reg_expect(REG_IRQ_STATUS, 32'h2, "UE status after a tag UE");
+    if (count_ars(ar_base, b) != 1) tb_fail("line with a tag UE was not fetched again");
+    if (u_mem.aw_count != aw_base) tb_fail("line with a tag UE was written back");
+    seq(read_txn(b, 1, 1, BURST_WRAP, rand_id()));
+    expect_counts(0, 1, "hit after the tag UE (entry rewritten)");
+
+    // Double-bit error in a CLEAN entry: the line is fetched again
+    clear_errors();
+    flip_tag(set, 0, 7, 8);
+    model.state[set][0] = LINE_INVALID;
+    ar_base = u_mem.ar_log.size();
+    seq(read_txn(a, 0, 1, BURST_INCR, rand_id()));
+    expect_error(ERR_TAG_UE, set_line(set), 0, 0, "double-bit error in CLEAN way 0");
+    if (count_ars(ar_base, a) != 1) tb_fail("CLEAN line with a tag UE was not fetched again");
+
+    // UE ahead of CE in one pass, lowest UE way logged
+    clear_errors();
+    flip_tag(set, 4, 3);
+    flip_tag(set, 12, 1, 30);
+    flip_tag(set, 10, 0, TAG_W + STATE_W);
+    seq(read_txn(a, 0, 1, BURST_INCR, rand_id()));
+    expect_error(ERR_TAG_UE, set_line(set), 10, 0, "tag UE in ways 10 and 12 with a CE in way 4");
+    expect_counts(0, 1, "one event for one pass");
+    seq(read_txn(a, 0, 1, BURST_INCR, rand_id()));
+    expect_counts(0, 1, "entries rewritten after mixed errors");
+
+    // An event while the log is held sets OVERFLOW only
+    flip_tag(set, 5, 9);
+    seq(read_txn(a, 0, 1, BURST_INCR, rand_id()));
+    expect_error(ERR_TAG_UE, set_line(set), 10, 1, "log held over a later CE");
+    expect_counts(1, 1, "counts after a later CE");
+    reg_expect(REG_IRQ_STATUS, 32'h3, "CE and UE status");
+    reg_write(REG_ERR_INFO, 32'h0);
+    reg_expect(REG_ERR_INFO, 32'h0000_0A23, "ERR_INFO after writing 0 to VALID");
+    reg_write(REG_ERR_INFO, 32'h1);
+    reg_expect(REG_ERR_INFO, 32'h0, "ERR_INFO after clearing VALID");
+    reg_expect(REG_ERR_LINE_LO, 32'h0, "ERR_LINE_LO after clearing VALID");
+    reg_expect(REG_ERR_LINE_HI, 32'h0, "ERR_LINE_HI after clearing VALID");
+
+    // Maintenance passes correct and drop entries as requests do
+    set = set_at(3);
+    for (int k = 0; k < WAYS; k++) begin
+      seq(write_txn(line_at(set, k), 0, 1, BURST_INCR, rand_id(), STRB_FULL));
+    end
+    clear_errors();
+    flip_tag(set, 5, 4);
+    setway(set, 5, 0);
+    expect_error(ERR_TAG_CE, set_line(set), 5, 0, "tag CE under a set/way clean");
+    clear_errors();
+    aw_base = u_mem.aw_count;
+    flip_tag(set, 6, 1, TAG_W + 2);
+    model.state[set][6] = LINE_INVALID;
+    model.drop_line(line_at(set, 6), u_mem.peek_data(line_at(set, 6)), u_mem.peek_poison(
+                    line_at(set, 6)));
+    setway(set, 6, 0);
+    expect_error(ERR_TAG_UE, set_line(set), 6, 0, "tag UE under a set/way clean");
+    if (u_mem.aw_count != aw_base) tb_fail("set/way clean wrote back a line with a tag UE");
+    seq(read_txn(line_at(set, 6), 0, 1, BURST_INCR, rand_id()));
+
+    // Tag CE in a DIRTY victim on a tag bit that enters the bank hash (PA[17]): the write-back
+    // uses the corrected line address, and the hint carries the bank of the stored bits.
+    clear_errors();
+    flip_tag(set, 0, (11 >= INDEX_POS + SET_W) ? 11 - SET_W : 11);
+    model.raw_bank_next = model.bank(line_at(set, 0) ^ (line_addr_t'(1) << 11));
+    model.raw_bank_next_valid = 1;
+    seq(read_txn(line_at(set, 16), 0, 1, BURST_INCR, rand_id()));
+    drain();
+    expect_error(ERR_TAG_CE, set_line(set), 0, 0, "tag CE in a DIRTY victim");
+    final_check(1);
+  endtask
+
+  // DATA ERRORS
+  task test_ecc_data_errors();
+    int unsigned set;
+    line_addr_t lines[4];
+    cml_axi_txn t;
+    int ce;
+    int ue;
+    predictable();
+    bound_on = 1;
+    set = set_at(1);
+    for (int k = 0; k < 4; k++) begin
+      lines[k] = line_at(set, k);
+      seq(write_txn(lines[k], 0, 1, BURST_INCR, rand_id(), STRB_FULL));
+      if (model.find_way(set, lines[k]) != k) tb_fail("test setup: line not in its way");
+    end
+
+    // Correctable word on a read hit, stored word left as it is
+    clear_errors();
+    flip_data(set, 0, 0, 1, 17);
+    t = read_txn(lines[0], 0, 1, BURST_INCR, rand_id());
+    seq(t);
+    expect_resp(t, RESP_OKAY, RESP_OKAY, "data CE");
+    expect_error(ERR_DATA_CE, set_line(set), 0, 0, "data CE on a read hit");
+    expect_counts(1, 0, "data CE");
+    seq(read_txn(lines[0], 1, 1, BURST_WRAP, rand_id()));
+    expect_counts(2, 0, "second read of the same CE word");
+    seq(read_txn(lines[0], 1, 0, BURST_INCR, rand_id()));
+    expect_counts(2, 0, "read of the other beat");
+
+    // Correctable word under a read-modify-write
+    clear_errors();
+    flip_data(set, 1, 1, 2, 40);
+    t = write_txn(lines[1], 1, 0, BURST_INCR, rand_id(), STRB_NONE);
+    t.wstrb[0][19:16] = 4'hF;
+    seq(t);
+    expect_error(ERR_DATA_CE, set_line(set), 1, 0, "data CE under a partial write");
+    expect_counts(1, 0, "data CE under a partial write");
+    seq(read_txn(lines[1], 0, 1, BURST_INCR, rand_id()));
+    expect_counts(1, 0, "read after the merge (word rewritten)");
+
+    // Uncorrectable word on a read hit: SLVERR on its beat only
+    clear_errors();
+    flip_data(set, 2, 1, 3, 5, 61);
+    model.poison_word(lines[2], 7);
+    t = read_txn(lines[2], 0, 1, BURST_INCR, rand_id());
+    seq(t);
+    expect_resp(t, RESP_OKAY, RESP_SLVERR, "data UE in beat 1");
+    expect_error(ERR_DATA_UE, set_line(set), 2, 0, "data UE on a read hit");
+    expect_counts(0, 1, "data UE");
+    reg_expect(REG_IRQ_STATUS, 32'h2, "UE status after a data UE");
+    t = read_txn(lines[2], 0, 0, BURST_INCR, rand_id());
+    seq(t);
+    expect_resp(t, RESP_OKAY, RESP_OKAY, "beat without the UE word");
+    expect_counts(0, 1, "read of the other beat");
+
+    // Partial write over an uncorrectable word stores it poisoned
+    clear_errors();
+    flip_data(set, 3, 0, 1, 0, 66);
+    model.poison_word(lines[3], 1);
+    t = write_txn(lines[3], 0, 0, BURST_INCR, rand_id(), STRB_NONE);
+    t.wstrb[0][11:8] = 4'hF;
+    seq(t);
+    expect_error(ERR_DATA_UE, set_line(set), 3, 0, "partial write over a UE word");
+    expect_counts(0, 1, "partial write over a UE word");
+    t = read_txn(lines[3], 0, 1, BURST_INCR, rand_id());
+    seq(t);
+    expect_resp(t, RESP_SLVERR, RESP_OKAY, "word stored poisoned");
+    expect_counts(0, 2, "read of the poisoned word");
+
+    // A write of the whole word stores it clean again
+    t = write_txn(lines[3], 0, 0, BURST_INCR, rand_id(), STRB_NONE);
+    t.wstrb[0][15:8] = 8'hFF;
+    seq(t);
+    read_counts(ce, ue);
+    tb_note($sformatf("counts after a full-word write over the poisoned word: CE %0d UE %0d", ce, ue
+            ));
+    t = read_txn(lines[3], 0, 1, BURST_INCR, rand_id());
+    seq(t);
+    expect_resp(t, RESP_OKAY, RESP_OKAY, "word rewritten in full");
+    expect_counts(ce, ue, "read after the full-word write");
+    final_check(1);
+  endtask
+
+  // WRITE-BACK ERRORS
+  // D is written into way 0 of an empty set and evicted by the seventeenth line, with AW and W
+  // held so that its write-back stays in the WBQ.
+  task evict_held(input int unsigned set, input line_addr_t d, output int entry);
+    seq(write_txn(d, 0, 1, BURST_INCR, rand_id(), STRB_FULL));
+    if (model.find_way(set, d) != 0) tb_fail("test setup: D not predicted in way 0");
+    fill_set(set, 1, 15);
+    u_mem.aw_stall = 1;
+    u_mem.w_stall  = 1;
+    seq(read_txn(line_at(set, 16), 0, 1, BURST_INCR, rand_id()));
+    if (model.find_way(set, d) >= 0) tb_fail("test setup: D not evicted");
+    entry = wbq_entry_of(model.newest(d).data);
+    if (entry < 0) tb_fail($sformatf("test setup: no single WBQ entry holds D (%0d)", entry));
+  endtask
+
+  task release_writebacks();
+    u_mem.aw_stall = 0;
+    u_mem.w_stall  = 0;
+    drain();
+  endtask
+
+  task test_wb_single_bit_error();
+    line_addr_t d;
+    int unsigned set;
+    int entry;
+    int ce;
+    int ue;
+    logic [31:0] info;
+    cml_axi_txn t;
+    predictable();
+
+    // Correctable word in a held write-back: corrected on W
+    set = set_at(2);
+    d   = line_at(set, 0);
+    evict_held(set, d, entry);
+    clear_errors();
+    flip_wbq(entry, 1, 2, 13);
+    release_writebacks();
+    model.check_memory(d, u_mem.peek_data(d), u_mem.peek_poison(d));
+    expect_error(ERR_WB_CE, d, 0, 0, "WBQ CE on W");
+    expect_counts(1, 0, "WBQ CE on W");
+
+    // Correctable word in the data array of a DIRTY victim
+    set = set_at(3);
+    d   = line_at(set, 0);
+    seq(write_txn(d, 0, 1, BURST_INCR, rand_id(), STRB_FULL));
+    fill_set(set, 1, 15);
+    clear_errors();
+    flip_data(set, 0, 0, 0, 33);
+    seq(read_txn(line_at(set, 16), 0, 1, BURST_INCR, rand_id()));
+    drain();
+    model.check_memory(d, u_mem.peek_data(d), u_mem.peek_poison(d));
+    reg_read(REG_ERR_INFO, info);
+    read_counts(ce, ue);
+    tb_note($sformatf("victim CE in the data array: ERR_INFO %08h, CE %0d UE %0d", info, ce, ue));
+    if (info[7:4] == ERR_DATA_CE) begin
+      expect_error(ERR_DATA_CE, set_line(set), 0, 0, "victim CE in the data array");
+    end else begin
+      expect_error(ERR_WB_CE, d, 0, 0, "victim CE in the data array");
+    end
+    if (ce < 1 || ce > 2 || ue != 0) tb_fail("victim CE counted as an uncorrectable event");
+
+    // Uncorrectable word in the data array of a DIRTY victim: sent with its WUSER bit
+    set = set_at(7);
+    d   = line_at(set, 0);
+    seq(write_txn(d, 0, 1, BURST_INCR, rand_id(), STRB_FULL));
+    fill_set(set, 1, 15);
+    clear_errors();
+    flip_data(set, 0, 1, 3, 20, 21);
+    model.poison_word(d, 7);
+    seq(read_txn(line_at(set, 16), 0, 1, BURST_INCR, rand_id()));
+    drain();
+    if (u_mem.peek_poison(d) != 8'b1000_0000) begin
+      tb_fail($sformatf("memory poison %b after a victim UE in word 7", u_mem.peek_poison(d)));
+    end
+    reg_read(REG_ERR_INFO, info);
+    read_counts(ce, ue);
+    tb_note($sformatf("victim UE in the data array: ERR_INFO %08h, CE %0d UE %0d", info, ce, ue));
+    if (info[7:4] == ERR_DATA_UE) begin
+      expect_error(ERR_DATA_UE, set_line(set), 0, 0, "victim UE in the data array");
+    end else begin
+      expect_error(ERR_WB_UE, d, 0, 0, "victim UE in the data array");
+    end
+    if (ue < 1 || ue > 2 || ce != 0) tb_fail("victim UE counted as a correctable event");
+
+    // Uncorrectable word in a held write-back: WUSER, then SLVERR after a later miss
+    set = set_at(4);
+    d   = line_at(set, 0);
+    evict_held(set, d, entry);
+    clear_errors();
+    flip_wbq(entry, 1, 1, 9, 50);
+    model.poison_word(d, 5);
+    release_writebacks();
+    expect_error(ERR_WB_UE, d, 0, 0, "WBQ UE on W");
+    expect_counts(0, 1, "WBQ UE on W");
+    if (u_mem.peek_poison(d) != 8'b0010_0000) begin
+      tb_fail($sformatf("memory poison %b after a WBQ UE in word 5", u_mem.peek_poison(d)));
+    end
+    clear_errors();
+    t = read_txn(d, 0, 1, BURST_INCR, rand_id());
+    seq(t);
+    expect_resp(t, RESP_OKAY, RESP_SLVERR, "line read back after a poisoned write-back");
+    expect_error(ERR_FILL_POISON, d, model.find_way(set, d), 1, "fill of the poisoned line");
+    expect_counts(0, 2, "fill poison and the SLVERR beat");
+
+    // Correctable word in an entry that a miss forwards from
+    set = set_at(5);
+    d   = line_at(set, 0);
+    evict_held(set, d, entry);
+    clear_errors();
+    flip_wbq(entry, 1, 2, 44);
+    t = read_txn(d, 0, 1, BURST_INCR, rand_id());
+    seq(t);
+    expect_resp(t, RESP_OKAY, RESP_OKAY, "forward with a CE");
+    expect_error(ERR_WB_CE, d, 0, 0, "WBQ CE on a forward");
+    expect_counts(1, 0, "WBQ CE on a forward");
+    seq(read_txn(d, 1, 1, BURST_WRAP, rand_id()));
+    expect_counts(1, 0, "hit after the forward (stored corrected)");
+    release_writebacks();
+    expect_counts(2, 0, "the same CE word read again by W");
+
+    // Uncorrectable word in an entry that a miss forwards from
+    set = set_at(6);
+    d   = line_at(set, 0);
+    evict_held(set, d, entry);
+    clear_errors();
+    flip_wbq(entry, 1, 0, 3, 4);
+    model.poison_word(d, 4);
+    t = read_txn(d, 0, 1, BURST_INCR, rand_id());
+    seq(t);
+    expect_resp(t, RESP_OKAY, RESP_SLVERR, "forward with a UE");
+    expect_error(ERR_WB_UE, d, 0, 1, "WBQ UE on a forward");
+    expect_counts(0, 2, "forward UE and the SLVERR beat");
+    release_writebacks();
+    expect_counts(0, 3, "the same UE word sent on W");
+    final_check(1);
+  endtask
+
+  // FILL ERRORS
+  // Requests issued one after another onto one miss, each write answered before the next one
+  // is issued, so that every request waits on the MSHR in a known order.
+  task merged_on_fill(input cml_axi_txn group[$], output cml_mem_rd fill);
+    int ar_base;
+    ar_base = u_mem.ar_log.size();
+    foreach (group[i]) begin
+      issue_predicted(group[i]);
+      if (group[i].is_write) wait_txn(group[i]);
+      else repeat (8) @(posedge clk);
+    end
+    wait_all(group);
+    settle();
+    if (count_ars(ar_base, group[0].line()) != 1 || u_mem.ar_log.size() != ar_base + 1) begin
+      tb_fail("expected exactly one fill for the merged requests");
+    end
+    fill = u_mem.ar_log[ar_base];
+    foreach (group[i]) begin
+      if (group[i].t_addr >= fill.t_first) begin
+        tb_fail($sformatf("test setup: %s issued after the fill began", group[i].describe()));
+      end
+      if (group[i].is_write && group[i].t_last >= fill.t_first) begin
+        tb_fail($sformatf(
+                "%s answered at %0d, after the fill began at %0d",
+                group[i].describe(),
+                group[i].t_last,
+                fill.t_first
+                ));
+      end
+    end
+  endtask
+
+  task test_fill_errors();
+    line_addr_t line;
+    cml_axi_txn group[$];
+    cml_axi_txn t;
+    cml_mem_rd fill;
+    int ce;
+    int ue;
+    predictable();
+    u_mem.rd_latency = 200;
+
+    // Response error on beat 1 with reads and a partial write waiting
+    line = line_at(set_at(7), 0);
+    u_mem.rresp_error[line] = 2'b10;
+    clear_errors();
+    group.delete();
+    group.push_back(read_txn(line, 0, 1, BURST_INCR, 8'h91));
+    t = write_txn(line, 1, 0, BURST_INCR, 8'h92, STRB_NONE);
+    t.wstrb[0][3:0] = 4'hF;
+    group.push_back(t);
+    group.push_back(read_txn(line, 1, 1, BURST_WRAP, 8'h93));
+    group.push_back(read_txn(line, 0, 0, BURST_INCR, 8'h94));
+    merged_on_fill(group, fill);
+    expect_resp(group[0], RESP_OKAY, RESP_SLVERR, "primary read of a fill with beat 1 SLVERR");
+    expect_resp(group[2], RESP_SLVERR, RESP_OKAY, "waiting read after a partial write");
+    expect_resp(group[3], RESP_OKAY, RESP_OKAY, "waiting read of beat 0");
+    expect_error(ERR_FILL_RESP, line, 0, 1, "fill with a response error");
+    expect_counts(0, 4, "fill beat, two SLVERR beats and the partial write");
+    reg_expect(REG_IRQ_STATUS, 32'h2, "UE status after a fill error");
+
+    // RUSER poison on one word with five requests waiting
+    line = line_at(set_at(8), 0);
+    u_mem.inject_poison(line, 8'b0000_0100);
+    clear_errors();
+    group.delete();
+    group.push_back(read_txn(line, 1, 1, BURST_WRAP, 8'hA1));
+    t = write_txn(line, 0, 0, BURST_INCR, 8'hA2, STRB_NONE);
+    t.wstrb[0][19:16] = 4'hF;
+    group.push_back(t);
+    group.push_back(read_txn(line, 0, 0, BURST_INCR, 8'hA3));
+    t = write_txn(line, 0, 0, BURST_INCR, 8'hA4, STRB_NONE);
+    t.wstrb[0][23:16] = 8'hFF;
+    t.wstrb[0][1:0] = 2'b11;
+    group.push_back(t);
+    group.push_back(read_txn(line, 0, 1, BURST_INCR, 8'hA5));
+    merged_on_fill(group, fill);
+    expect_resp(group[0], RESP_OKAY, RESP_SLVERR, "primary read of a fill with RUSER poison");
+    expect_resp(group[2], RESP_SLVERR, RESP_OKAY, "waiting read after a partial write");
+    expect_resp(group[4], RESP_OKAY, RESP_OKAY, "waiting read after a full-word write");
+    expect_error(ERR_FILL_POISON, line, 0, 1, "fill with RUSER poison");
+    read_counts(ce, ue);
+    tb_note($sformatf("RUSER fill with five waiting requests: CE %0d UE %0d", ce, ue));
+    if (ce != 0 || ue < 4 || ue > 5) begin
+      tb_fail($sformatf(
+              "RUSER fill: CE %0d UE %0d, expected UE 4 (fill, two SLVERR beats, partial write) or 5 (full-word write also counted)",
+              ce,
+              ue
+              ));
+    end
+
+    // Response error and RUSER bits on one beat: one ERR_FILL_RESP event
+    u_mem.rd_latency = 20;
+    line = line_at(set_at(9), 0);
+    u_mem.rresp_error[line] = 2'b01;
+    u_mem.inject_poison(line, 8'b0000_0010);
+    clear_errors();
+    t = read_txn(line, 0, 1, BURST_INCR, 8'hB1);
+    seq(t);
+    expect_resp(t, RESP_SLVERR, RESP_OKAY, "fill beat with a response error and RUSER");
+    expect_error(ERR_FILL_RESP, line, 0, 1, "fill beat with a response error and RUSER");
+    expect_counts(0, 2, "fill beat and the SLVERR beat");
+    final_check(1);
+  endtask
+
+  // INTERRUPTS
+  bit irq_low_watch = 0;
+
+  task watch_irq_low();
+    fork
+      while (irq_low_watch) begin
+        @(posedge clk);
+        if (irq_low_watch && irq !== 1'b0) tb_fail("o_irq high with IRQ_ENABLE zero");
+      end
+    join_none
+  endtask
+
+  task expect_irq(input bit level, input string what);
+    repeat (2) @(posedge clk);
+    if (irq !== level) tb_fail($sformatf("%s: o_irq %b, expected %b", what, irq, level));
+  endtask
+
+  task test_irq_status_enable();
+    int unsigned set;
+    line_addr_t a;
+    cml_axi_txn t;
+    int count;
+    predictable();
+    set = set_at(10);
+    a   = line_at(set, 0);
+    seq(write_txn(a, 0, 1, BURST_INCR, rand_id(), STRB_FULL));
+
+    // Every status bit is set by its event with the interrupt disabled
+    irq_low_watch = 1;
+    watch_irq_low();
+    flip_tag(set, 5, 3);
+    seq(read_txn(a, 0, 1, BURST_INCR, rand_id()));
+    reg_expect(REG_IRQ_STATUS, 32'h1, "CE status");
+    flip_tag(set, 6, 3, 9);
+    seq(read_txn(a, 0, 1, BURST_INCR, rand_id()));
+    reg_expect(REG_IRQ_STATUS, 32'h3, "UE status");
+    setway(set, 0, 0);
+    reg_expect(REG_IRQ_STATUS, 32'hB, "SETWAY_DONE status");
+    clean_all();
+    reg_expect(REG_IRQ_STATUS, 32'hF, "CLEANALL_DONE status");
+    irq_low_watch = 0;
+    @(posedge clk);
+
+    // Each enable bit gates its own status bit
+    for (int b = 0; b < 4; b++) begin
+      reg_write(REG_IRQ_ENABLE, 32'h1 << b);
+      expect_irq(1, $sformatf("enable bit %0d with its status set", b));
+      reg_write(REG_IRQ_ENABLE, 32'h0);
+      expect_irq(0, $sformatf("enable bit %0d cleared", b));
+    end
+
+    // Write-1-clear, one bit at a time
+    reg_write(REG_IRQ_STATUS, 32'h0);
+    reg_expect(REG_IRQ_STATUS, 32'hF, "IRQ_STATUS after writing 0");
+    reg_write(REG_IRQ_STATUS, 32'hFFFF_FFF0);
+    reg_expect(REG_IRQ_STATUS, 32'hF, "IRQ_STATUS after writing reserved bits");
+    reg_write(REG_IRQ_ENABLE, 32'h1);
+    expect_irq(1, "CE enabled");
+    reg_write(REG_IRQ_STATUS, 32'h1);
+    reg_expect(REG_IRQ_STATUS, 32'hE, "IRQ_STATUS after clearing CE");
+    expect_irq(0, "CE cleared, other bits disabled");
+    reg_write(REG_IRQ_ENABLE, 32'hF);
+    expect_irq(1, "all enabled");
+    for (int b = 1; b < 4; b++) begin
+      reg_write(REG_IRQ_STATUS, 32'h1 << b);
+      reg_expect(REG_IRQ_STATUS, 32'hF & ~((32'h2 << b) - 1), "IRQ_STATUS while clearing");
+      expect_irq(b != 3, $sformatf("status bit %0d cleared", b));
+    end
+
+    // An enabled event raises o_irq, a disabled one does not
+    reg_write(REG_IRQ_ENABLE, 32'h2);
+    flip_tag(set, 7, 3);
+    seq(read_txn(a, 0, 1, BURST_INCR, rand_id()));
+    reg_expect(REG_IRQ_STATUS, 32'h1, "CE status with only UE enabled");
+    expect_irq(0, "CE with only UE enabled");
+    flip_tag(set, 8, 1, 2);
+    seq(read_txn(a, 0, 1, BURST_INCR, rand_id()));
+    expect_irq(1, "UE with UE enabled");
+    reg_write(REG_IRQ_STATUS, 32'hF);
+    expect_irq(0, "all status cleared");
+    reg_write(REG_IRQ_ENABLE, 32'h0);
+
+    // The log holds the first event, counts are cleared by any write
+    reg_expect(REG_ERR_INFO, 32'h0000_0513, "ERR_INFO holds the first tag CE with overflow");
+    reg_write(REG_ERR_COUNT, 32'h1234_5678);
+    expect_counts(0, 0, "after a nonzero write to ERR_COUNT");
+    reg_write(REG_ERR_INFO, 32'h1);
+
+    // Saturation: every two-beat read of A gives one CE and one UE event
+    seq(write_txn(a, 0, 1, BURST_INCR, rand_id(), STRB_FULL));
+    flip_data(set, 0, 0, 2, 11);
+    flip_data(set, 0, 1, 3, 2, 3);
+    model.poison_word(a, 7);
+    count = 70000;
+    for (int i = 0; i < count; i++) begin
+      throttle(16);
+      issue(read_txn(a, 0, 1, BURST_INCR, 8'(i)));
+    end
+    drain();
+    expect_counts(32'hFFFF, 32'hFFFF, $sformatf("after %0d reads with a CE and a UE word", count));
+    seq(read_txn(a, 0, 1, BURST_INCR, rand_id()));
+    expect_counts(32'hFFFF, 32'hFFFF, "one more event at saturation");
+    reg_write(REG_ERR_COUNT, 32'h0);
+    expect_counts(0, 0, "counts cleared after saturation");
+    reg_expect(REG_ERR_INFO, 32'h0000_0033, "first data CE logged with overflow");
+    final_check(1);
+  endtask
+
+  // RESET
+  // An AR and an APB read offered in the first cycle after the initialization bound are both
+  // taken in that cycle.
+  task access_at_init_end();
+    cml_axi_txn t;
+    logic [31:0] data;
+    bit err;
+    if (cycle_count >= release_cycle + longint'(SETS) + 6)
+      tb_fail("test setup: bound already past");
+    quiet_knobs();
+    t = read_txn(line_at(set_at($urandom_range(SETS - 1)), 40), 0, 1, BURST_INCR, rand_id());
+    if (!model.known(t.line())) begin
+      model.touch(t.line(), u_mem.peek_data(t.line()), u_mem.peek_poison(t.line()));
+    end
+    fork
+      begin
+        while (cycle_count < release_cycle + longint'(SETS) + 7) @(negedge clk);
+        u_axi.push(t);
+      end
+      begin
+        while (cycle_count < release_cycle + longint'(SETS) + 6) @(negedge clk);
+        u_apb.access(0, REG_ID, '0, data, err);
+        if (u_apb.last_wait != 0 || err || data[31:16] != 16'h4C4C) begin
+          tb_fail($sformatf(
+                  "APB read in cycle %0d: waits %0d PSLVERR %0d data %08h",
+                  SETS + 9,
+                  u_apb.last_wait,
+                  err,
+                  data
+                  ));
+        end
+      end
+    join
+    wait_txn(t);
+    if (t.t_addr != t.t_offer || t.t_addr - release_cycle + 1 != longint'(SETS) + 9) begin
+      tb_fail($sformatf(
+              "AR offered in cycle %0d taken in cycle %0d",
+              t.t_offer - release_cycle + 1,
+              t.t_addr - release_cycle + 1
+              ));
+    end
+    tb_note($sformatf("AR and APB read offered in cycle %0d both taken at once", SETS + 9));
+  endtask
+
+  // Resets the slice with peer input 0 announcing one bank and every other hint input busy,
+  // from before the reset until `after` cycles past its release.
+  task reset_with_hints(input int cycles, input bank_t bank, input int after);
+    u_hint.peer_hold_bank = bank;
+    @(negedge clk);
+    u_hint.peer_hold = 1;
+    u_hint.peer_pct  = 100;
+    u_hint.clear_pct = 100;
+    @(posedge clk);
+    rst_n <= 1'b0;
+    repeat (cycles) @(posedge clk);
+    @(negedge clk);
+    u_hint.clear_pct = 0;
+    if (after == 0) begin
+      u_hint.peer_hold = 0;
+      u_hint.peer_pct  = 0;
+    end
+    @(posedge clk);
+    process_events();
+    model.reset();
+    hint_pending.delete();
+    rst_n <= 1'b1;
+    release_cycle = cycle_count + 1;
+    u_axi.last_progress = cycle_count;
+    u_mem.last_progress = cycle_count;
+    @(posedge clk);
+    if (after > 0) begin
+      repeat (after - 1) @(posedge clk);
+      @(negedge clk);
+      u_hint.peer_hold = 0;
+      u_hint.peer_pct  = 0;
+    end
+  endtask
+
+  // Resets the slice in the setup phase (0) or the access phase (1) of an APB write, or one
+  // cycle after it completed (2). The APB master drops PSEL in reset with the slice.
+  task reset_during_apb(input int phase, input bit write, input logic [11:0] addr,
+                        input logic [31:0] data, input int cycles);
+    u_apb.hold_mode = 1;
+    @(posedge clk);
+    u_apb.hold_setup(write, addr, data);
+    if (phase == 0) rst_n <= 1'b0;
+    @(posedge clk);
+    u_apb.hold_enable();
+    if (phase == 1) rst_n <= 1'b0;
+    @(posedge clk);
+    if (phase == 2 && pready !== 1'b1) tb_fail("APB access not completed in its first cycle");
+    u_apb.hold_release();
+    if (phase == 2) rst_n <= 1'b0;
+    repeat (cycles) @(posedge clk);
+    process_events();
+    model.reset();
+    hint_pending.delete();
+    rst_n <= 1'b1;
+    release_cycle = cycle_count + 1;
+    u_axi.last_progress = cycle_count;
+    u_mem.last_progress = cycle_count;
+    u_apb.hold_mode = 0;
+    @(posedge clk);
+  endtask
+
+  task test_reset_apb_mid_access();
+    logic [11:0] addrs[9];
+    logic [31:0] values[9];
+    logic [31:0] command;
+    int unsigned set;
+    line_addr_t d;
+    command = 32'h8000_0000 | (32'd3 << 16) | 32'(set_at(11));
+    addrs = '{
+        REG_SETWAY_CTRL,
+        REG_CLEANALL_CTRL,
+        REG_SWEEP,
+        REG_CTRL,
+        REG_IRQ_ENABLE,
+        REG_IRQ_STATUS,
+        REG_ERR_INFO,
+        REG_ERR_COUNT,
+        REG_HASH_MASK_LO + 12'h18
+    };
+    values = '{command, 32'h1, 32'h77, 32'h0, 32'h0, 32'hF, 32'h1, 32'h0, 32'h0BAD_CAFE};
+    for (int round = 0; round < 9; round++) begin
+      wait_init();
+
+      // Registers away from their reset values, a logged error and a DIRTY line
+      set = set_at(11 + round);
+      d = line_at(set, 0);
+      model.seq_mode = 0;
+      do_write_full(d);
+      flip_tag(set, 9, 4);
+      do_write_full(d);
+      reg_write(REG_CTRL, 32'h1);
+      reg_write(REG_SWEEP, 32'h5);
+      reg_write(REG_IRQ_ENABLE, 32'hF);
+      reg_write(REG_HASH_MASK_LO + 12'h18, 32'h1234_5678);
+      reg_write(REG_HASH_MASK_HI + 12'h28, 32'h3);
+      reg_write(REG_SETWAY_CTRL, 32'h010A_0000 | 32'(set));
+      repeat (2) @(posedge clk);
+      if (irq !== 1'b1) tb_fail("test setup: o_irq low with a CE logged and enabled");
+
+      reset_during_apb(round % 3, 1, addrs[round], values[round], 1 + round % 4);
+      tb_note($sformatf(
+              "reset in APB phase %0d of a write of %08h to %03h",
+              round % 3,
+              values[round],
+              addrs[round]
+              ));
+      if (round == 8) access_at_init_end();
+      else wait_init();
+      apb_reset_values();
+    end
+    final_check(1);
+  endtask
+
+  // SEARCH PROBE
+  // Builds a set with a CLEAN line in way 0, a DIRTY line in way 1 and CLEAN lines in ways 2
+  // to 15, then misses once more. The RRIP victim is way 0, so with the search on the DIRTY
+  // line is the only candidate: it is evicted when its bank is clear and stays when marked.
+  task search_probe(input int unsigned set, input line_addr_t dirty, input bit marked,
+                    input string what);
+    int wb_base;
+    tb_note($sformatf(
+            "probe %s: bank %02h %s, so line %010h should %s",
+            what,
+            model.bank(
+                dirty
+            ),
+            pick(
+                marked, "marked", "clear"
+            ),
+            dirty,
+            pick(
+                marked, "stay", "be written back"
+            )
+            ));
+    fill_set(set, 100, 1);
+    seq(write_txn(dirty, 0, 1, BURST_INCR, rand_id(), STRB_FULL));
+    if (model.find_way(set, dirty) != 1) tb_fail("test setup: probe line not in way 1");
+    fill_set(set, 101, 14);
+    model.tracker[model.bank(dirty)] = marked;
+    wb_base = u_mem.wb_count;
+    seq(read_txn(line_at(set, 120), 0, 1, BURST_INCR, rand_id()));
+    drain();
+    if ((model.find_way(set, dirty) < 0) == marked) tb_fail("test setup: model disagrees");
+    if (marked && u_mem.wb_count != wb_base) tb_fail({what, ": marked line written back"});
+    if (!marked && u_mem.wb_count != wb_base + 1) tb_fail({what, ": clear line not evicted"});
+  endtask
+
+  // A line of the set whose bank is the given one, outside the probe's own lines.
+  function line_addr_t line_with_bank(input int unsigned set, input bank_t bank);
+    for (int k = 128; k < 4096; k++) begin
+      if (model.bank(line_at(set, k)) == bank) return line_at(set, k);
+    end
+    tb_fail($sformatf("no line of set %0d maps to bank %02h", set, bank));
+    return '0;
+  endfunction
+
+  task test_reset_hints_ignored();
+    bank_t bank;
+    int unsigned set;
+    for (int round = 0; round < 3; round++) begin
+      bank = bank_t'(8'h80 | 8'($urandom_range(127)));
+      set  = set_at(20 + round);
+      reset_with_hints(1 + 4 * round, bank, (round == 2) ? 4 : 0);
+      wait_init();
+      reg_write(REG_SWEEP, 32'h0);
+      model.seq_mode = 1;
+      model.search_enable = 1;
+      if (round < 2) begin
+        search_probe(set, line_with_bank(set, bank), 0, "peer hints only in reset");
+      end else begin
+        search_probe(set, line_with_bank(set, bank), 1, "peer hints in cycles 1 to 4");
+      end
+    end
+    final_check(1);
+  endtask
+
+  // SWEEP
+  // Follows the sweep pointer from the specification's rule, to within the cycle or two by
+  // which an APB write and this process can differ.
+  int sweep_interval = SWEEP_RESET;
+  int sweep_counter  = 0;
+  int sweep_pointer  = 0;
+
+  task sweep_follow();
+    fork
+      forever begin
+        @(posedge clk);
+        if (!rst_n) begin
+          sweep_counter  = 0;
+          sweep_pointer  = 0;
+          sweep_interval = SWEEP_RESET;
+        end else if (sweep_interval == 0) begin
+          sweep_counter = 0;
+        end else if (sweep_counter >= sweep_interval - 1) begin
+          sweep_pointer = (sweep_pointer + 1) % BANKS;
+          sweep_counter = 0;
+        end else begin
+          sweep_counter++;
+        end
+      end
+    join_none
+  endtask
+
+  task set_sweep(input int interval);
+    reg_write(REG_SWEEP, 32'(interval));
+    sweep_interval = interval;
+  endtask
+
+  task test_sweep_register();
+    bank_t bank;
+    int distance;
+    int interval[3];
+    longint start;
+    sweep_follow();
+    reset_slice(2);
+    wait_init();
+    set_sweep(0);
+    model.seq_mode = 1;
+    model.search_enable = 1;
+    bank = bank_t'(sweep_pointer + 128);
+
+    // SWEEP 0: a bank marked by an eviction stays marked
+    search_probe(set_at(30), line_with_bank(set_at(30), bank), 0, "clear bank");
+    repeat (256 * 24) @(posedge clk);
+    search_probe(set_at(31), line_with_bank(set_at(31), bank), 1, "SWEEP 0 after 6144 cycles");
+
+    // SWEEP 64: the bit stays until the pointer reaches it, then clears within a lap
+    set_sweep(64);
+    start = cycle_count;
+    search_probe(set_at(32), line_with_bank(set_at(32), bank), 1, "SWEEP 64, pointer far away");
+    distance = (int'(bank) - sweep_pointer + BANKS) % BANKS;
+    tb_note($sformatf("sweep pointer %0d, bank %0d after the probe", sweep_pointer, bank));
+    if (distance < 8) tb_fail("test setup: sweep pointer came too close to the probed bank");
+    while (cycle_count < start + 256 * 64 + 64) @(posedge clk);
+    set_sweep(0);
+    search_probe(set_at(33), line_with_bank(set_at(33), bank), 0, "SWEEP 64 after a full lap");
+
+    // Small intervals clear the bit within 256 x SWEEP cycles
+    interval = '{1, 2, 5};
+    foreach (interval[i]) begin
+      set_sweep(interval[i]);
+      repeat (256 * interval[i] + 4) @(posedge clk);
+      set_sweep(0);
+      search_probe(set_at(34 + i), line_with_bank(set_at(34 + i), bank), 0, $sformatf(
+                   "SWEEP %0d after %0d cycles", interval[i], 256 * interval[i] + 4));
+    end
+    final_check(1);
+  endtask
+
+  // MAINTENANCE ON RESERVED WAYS
+  task test_setway_clean_reserved();
+    int unsigned set;
+    line_addr_t line;
+    cml_axi_txn t;
+    int way;
+    int ar_base;
+    int aw_base;
+    predictable();
+    u_mem.rd_latency = 300;
+    for (int inv = 0; inv < 2; inv++) begin
+      // Partial write miss: the way is reserved and DIRTY until the fill merges the write
+      set = set_at(40 + inv);
+      line = line_at(set, 0);
+      t = write_txn(line, 0, 0, BURST_INCR, rand_id(), STRB_RANDOM);
+      ar_base = u_mem.ar_log.size();
+      aw_base = u_mem.aw_count;
+      issue_predicted(t);
+      wait_txn(t);
+      way = model.find_way(set, line);
+      if (u_mem.ar_log.size() != ar_base + 1 || u_mem.ar_log[ar_base].t_first >= 0) begin
+        tb_fail("test setup: fill not pending when the write was answered");
+      end
+      setway_start(set, way, inv == 1);
+      repeat (100) @(posedge clk);
+      reg_expect(REG_SETWAY_STATUS, 32'h1, "BUSY while the way waits for its fill");
+      if (u_mem.aw_count != aw_base) tb_fail("write-back before the reserved way was filled");
+      setway_wait(set, way);
+      if (u_mem.ar_log[ar_base].t_done < 0) tb_fail("set/way clean ended before the fill");
+      model.check_memory(line, u_mem.peek_data(line), u_mem.peek_poison(line));
+      seq(read_txn(line, 0, 1, BURST_INCR, rand_id()));
+
+      // Read miss: the filled line is CLEAN, so nothing is written back
+      line = line_at(set, 1);
+      t = read_txn(line, 0, 1, BURST_INCR, rand_id());
+      aw_base = u_mem.aw_count;
+      issue_predicted(t);
+      repeat (20) @(posedge clk);
+      setway_start(set, model.find_way(set, line), inv == 1);
+      repeat (100) @(posedge clk);
+      reg_expect(REG_SETWAY_STATUS, 32'h1, "BUSY while a read miss fills the way");
+      setway_wait(set, model.find_way(set, line));
+      wait_txn(t);
+      settle();
+      if (u_mem.aw_count != aw_base) tb_fail("clean of a freshly filled CLEAN line wrote back");
+      seq(read_txn(line, 1, 1, BURST_WRAP, rand_id()));
+    end
+    u_mem.rd_latency = 20;
+    final_check(1);
+  endtask
+
+  // BUSY of a set/way clean with AWREADY held low and then B held back.
+  task setway_busy_stalls();
+    int unsigned set;
+    line_addr_t d;
+    logic [31:0] status;
+    longint limit;
+    set = set_at(3);
+    d   = line_at(set, 0);
+    seq(write_txn(d, 0, 1, BURST_INCR, rand_id(), STRB_FULL));
+    u_mem.aw_stall = 1;
+    setway_start(set, model.find_way(set, d), 0);
+    reg_expect(REG_SETWAY_STATUS, 32'h1, "BUSY right after GO");
+    repeat (300) @(posedge clk);
+    reg_expect(REG_SETWAY_STATUS, 32'h1, "BUSY with AWREADY held low");
+    u_mem.b_hold[d] = 1;
+    u_mem.aw_stall = 0;
+    limit = cycle_count + 2000;
+    while (model.lines[d].wb_last == 0) begin
+      @(posedge clk);
+      if (cycle_count > limit) tb_fail("write-back not sent after AWREADY rose");
+    end
+    repeat (300) @(posedge clk);
+    reg_expect(REG_SETWAY_STATUS, 32'h1, "BUSY with the write-back's B held");
+    u_mem.b_hold.delete();
+    forever begin
+      reg_read(REG_SETWAY_STATUS, status);
+      if (!status[0]) break;
+      if (cycle_count > limit + 2000) tb_fail("BUSY still high after the B");
+    end
+    if (!model.wbq_last_b.exists(d) || model.wbq_last_b[d] >= cycle_count) begin
+      tb_fail("BUSY fell before the write-back's B handshake");
+    end
+    model.check_memory(d, u_mem.peek_data(d), u_mem.peek_poison(d));
+  endtask
+
   // DISPATCH
   task run_test(input string name);
     case (name)
@@ -2317,6 +3416,15 @@ class cml_tb_runner;
       "random_maintenance": test_random_maintenance();
       "random_errors": test_random_errors();
       "search_bank_spread": test_search_bank_spread();
+      "ecc_tag_errors": test_ecc_tag_errors();
+      "ecc_data_errors": test_ecc_data_errors();
+      "wb_single_bit_error": test_wb_single_bit_error();
+      "fill_errors": test_fill_errors();
+      "irq_status_enable": test_irq_status_enable();
+      "reset_apb_mid_access": test_reset_apb_mid_access();
+      "reset_hints_ignored": test_reset_hints_ignored();
+      "sweep_register": test_sweep_register();
+      "setway_clean_reserved": test_setway_clean_reserved();
       default: tb_fail($sformatf("unknown test %s", name));
     endcase
   endtask
