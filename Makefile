@@ -5,7 +5,7 @@ BUILD ?= build
 JOBS ?= $(shell nproc)
 BUILDS := rtl/cml_llc.f rtl/cml_llc_layout.f
 
-.PHONY: all lint test elab coverage formal mutants model synth clean
+.PHONY: all lint test elab coverage formal mutants bank_full model synth clean
 
 all: lint test elab
 
@@ -35,6 +35,11 @@ elab:
 	  ELAB_LIST=$$list ELAB_OUT=$$out yosys -q -l $$out/yosys.log -c scripts/elab.tcl || failed=1; \
 	done; \
 	exit $$failed
+
+# BANK PARALLELISM FIGURE OF THE 2 MIB BUILD
+# The 2 MiB run takes about two minutes, so it stays out of the per-landing test target.
+bank_full:
+	python3 scripts/run_tests.py --jobs $(JOBS) --build $(BUILD)/bank_full --kinds bank-full
 
 # COVERAGE
 coverage:

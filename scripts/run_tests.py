@@ -8,6 +8,13 @@ import subprocess
 import sys
 import time
 
+# Test line kinds with a top-level testbench: file list and top module
+BENCHES = {
+    "top": ("dv/tb/tb.f", "cml_tb"),
+    "bank": ("dv/bank/cml_bank_tb.f", "cml_bank_tb"),
+    "bank-full": ("dv/bank/cml_bank_tb.f", "cml_bank_tb"),
+}
+
 VERILATOR_FLAGS = [
     "--binary", "--timing", "--assert", "--x-initial", "unique", "--x-assign", "unique",
     "-Wno-fatal", "-j", "2",
@@ -32,12 +39,12 @@ class Test:
 
     @property
     def key(self):
-        return (self.kind, self.build if self.kind == "top" else self.name)
+        return (self.kind, self.build if self.kind in BENCHES else self.name)
 
     @property
     def label(self):
-        if self.kind == "top":
-            return f"top {self.build} {self.name} seed={self.seed}"
+        if self.kind in BENCHES:
+            return f"{self.kind} {self.build} {self.name} seed={self.seed}"
         return f"unit {self.name} seed={self.seed}"
 
 
@@ -68,9 +75,9 @@ def parse_list(path):
                 continue
             if fields[0] == "unit" and len(fields) >= 3 and fields[2].isdigit():
                 tests.append(Test(line_no, "unit", "", fields[1], fields[2], fields[3:]))
-            elif (fields[0] == "top" and len(fields) >= 4 and fields[1] in ("layout", "full")
+            elif (fields[0] in BENCHES and len(fields) >= 4 and fields[1] in ("layout", "full")
                   and fields[3].isdigit()):
-                tests.append(Test(line_no, "top", fields[1], fields[2], fields[3], fields[4:]))
+                tests.append(Test(line_no, fields[0], fields[1], fields[2], fields[3], fields[4:]))
             else:
                 errors.append(f"{path}:{line_no}: cannot parse '{raw.strip()}'")
     return tests, errors
@@ -78,10 +85,11 @@ def parse_list(path):
 
 def build_command(key, build_dir):
     kind, what = key
-    if kind == "top":
+    if kind in BENCHES:
         rtl = "rtl/cml_llc_layout.f" if what == "layout" else "rtl/cml_llc.f"
-        sources, top = ["-f", rtl, "-f", "dv/tb/tb.f"], "cml_tb"
-        needed = [rtl, "dv/tb/tb.f"]
+        bench_list, top = BENCHES[kind]
+        sources = ["-f", rtl, "-f", bench_list]
+        needed = [rtl, bench_list]
     elif os.path.isfile(f"dv/unit/{what}.f"):
         sources, top = ["-f", f"dv/unit/{what}.f"], what
         needed = [f"dv/unit/{what}.f"]
@@ -113,7 +121,7 @@ def build(key, root):
 
 def run(test, binary, root, timeout):
     args = [binary] + RUN_FLAGS + [f"+verilator+seed+{test.seed}", f"+seed={test.seed}"]
-    if test.kind == "top":
+    if test.kind in BENCHES:
         args.append(f"+test={test.name}")
     args += test.extra
     log = os.path.join(root, "logs", f"{test.label.replace(' ', '_')}.log")
@@ -151,6 +159,8 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
     parser.add_argument("--timeout", type=int, default=900, help="seconds per test")
     parser.add_argument("--only", default="", help="run tests whose label contains this")
+    parser.add_argument("--kinds", default="unit,top,bank",
+                        help="comma-separated kinds of test line to run")
     options = parser.parse_args()
 
     if not os.path.isfile(options.list):
@@ -158,7 +168,8 @@ def main():
         print("0 passed, 1 failed")
         return 1
     tests, parse_errors = parse_list(options.list)
-    tests = [test for test in tests if options.only in test.label]
+    kinds = options.kinds.split(",")
+    tests = [test for test in tests if options.only in test.label and test.kind in kinds]
     if not tests and not parse_errors:
         print(f"FAIL no tests selected from {options.list}")
         print("0 passed, 1 failed")

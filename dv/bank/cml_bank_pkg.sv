@@ -1,0 +1,102 @@
+// Address map, DDR5 write costs and record types of the bank-parallelism testbench.
+package cml_bank_pkg;
+  import cml_pkg::*;
+
+  // DDR5 CONTROLLER
+  localparam int unsigned PEER_SLICES = 15;
+  localparam int unsigned QUEUE_DEPTH = 48;
+  localparam int unsigned DRAIN_START = 40;
+  localparam int unsigned DRAIN_STOP = 8;
+
+  // Write costs in 2.5 ns cycles: 3.3, 20 and 80 ns in the bank-aware replacement reference,
+  // section 1.
+  localparam int unsigned COST_OTHER_GROUP = 2;
+  localparam int unsigned COST_SAME_GROUP = 8;
+  localparam int unsigned COST_ROW_CONFLICT = 32;
+
+  // A row hit in the bank just written still waits for the same-bank-group turnaround, so it
+  // is charged like another bank of that group. The bank-aware replacement reference, section
+  // 5.2, gives 20 ns for a DDR5 row-hit write.
+  localparam int unsigned COST_ROW_HIT = 8;
+
+  // Rows are PA[39:25], the bits above the first XOR term of the reset hash.
+  localparam int unsigned ROW_LSB = 25;
+  localparam int unsigned ROW_W = HASH_MSB - ROW_LSB + 1;
+
+  // AR handshake to first R beat. With the slice's own pipeline and fill path an idle read
+  // miss then takes about 60 cycles (150 ns) from its AR to its first R beat.
+  localparam int unsigned READ_LATENCY = 43;
+
+  typedef logic [ROW_W-1:0] row_t;
+  typedef hash_mask_t [BANK_W-1:0] bank_masks_t;
+  typedef logic [LINE_DATA_W-1:0] line_bits_t;
+
+  typedef struct {
+    bank_t bank;
+    row_t  row;
+    bit    from_peer;
+    longint t_enter;
+  } queued_write_t;
+
+  // ADDRESS MAP
+  // Bank-ID bit b is the parity of PA[39:6] under mask b.
+  function automatic bank_t bank_hash(input line_addr_t line, input bank_masks_t masks);
+    bank_t bank;
+    for (int b = 0; b < BANK_W; b++) bank[b] = ^(line[MASK_W-1:0] & masks[b]);
+    return bank;
+  endfunction
+
+  // Reset masks select PA[17+b] and PA[25+b].
+  function automatic bank_masks_t spec_reset_masks();
+    bank_masks_t masks;
+    for (int b = 0; b < BANK_W; b++) begin
+      masks[b] = '0;
+      masks[b][11+b] = 1'b1;
+      masks[b][19+b] = 1'b1;
+    end
+    return masks;
+  endfunction
+
+  function automatic row_t row_of(input line_addr_t line);
+    return line[ROW_LSB-OFFSET_W+:ROW_W];
+  endfunction
+
+  function automatic int unsigned channel_of(input bank_t bank);
+    return int'(bank[BANK_W-1-:2]);
+  endfunction
+
+  function automatic int unsigned write_cost(input bank_t last_bank, input row_t last_row,
+                                             input bank_t bank, input row_t row);
+    if (bank[CHANNEL_BANK_W-1:BANK_GROUP_LSB] != last_bank[CHANNEL_BANK_W-1:BANK_GROUP_LSB]) begin
+      return COST_OTHER_GROUP;
+    end
+    if (bank != last_bank) return COST_SAME_GROUP;
+    return (row == last_row) ? COST_ROW_HIT : COST_ROW_CONFLICT;
+  endfunction
+
+  // MEMORY CONTENTS
+  function automatic logic [63:0] mix64(input logic [63:0] value);
+    logic [63:0] x;
+    x = value + 64'h9E3779B97F4A7C15;
+    x = (x ^ (x >> 30)) * 64'hBF58476D1CE4E5B9;
+    x = (x ^ (x >> 27)) * 64'h94D049BB133111EB;
+    return x ^ (x >> 31);
+  endfunction
+
+  function automatic line_bits_t seed_line(input line_addr_t line, input int unsigned seed);
+    line_bits_t data;
+    for (int word = 0; word < LINE_DATA_W / 64; word++) begin
+      data[64*word+:64] = mix64(((64'(line) << 3) | 64'(word)) ^ {32'(seed), 32'd0});
+    end
+    return data;
+  endfunction
+
+  // Private generator per requester, so both runs of a comparison see one request sequence.
+  function automatic int unsigned xorshift32(inout int unsigned state);
+    state ^= state << 13;
+    state ^= state >> 17;
+    state ^= state << 5;
+    return state;
+  endfunction
+
+endpackage
