@@ -670,29 +670,42 @@ Where requests meet).
 Bank-aware search
 ~~~~~~~~~~~~~~~~~
 
-.. note::
-
-   The current RTL implements plain SRRIP. The RRIP victim always stands and the
-   ``SEARCH_DIS`` control bit has no effect yet. The tracker, the hash and the outgoing hint
-   run as specified above. This section gives the rule that the search will follow.
-
 When the search is enabled (``SEARCH_DIS`` = 0), an allocation runs it when its RRIP victim is
-CLEAN, or DIRTY with its bank marked in the tracker. An INVALID RRIP victim always stands.
+CLEAN, or DIRTY with its bank marked in the tracker. An INVALID RRIP victim always stands, and
+so does a DIRTY one whose bank is not marked.
 
 - A candidate is a way that is valid, DIRTY, unreserved, not the MRU way of the set, whose tag
   entry reads without any error, and whose bank is not marked.
-- Among the candidates, the search takes the highest RRPV (after the aging step of the RRIP
-  victim), then prefers a bank group key (bank ID bits [7:2]) different from the key of the
-  last DIRTY line this slice selected for write-back, then the lowest way.
+- Among the candidates, the search takes the highest RRPV, then prefers a bank group key (bank
+  ID bits [7:2], which hold channel, subchannel and bank group) different from the last key,
+  then the lowest way. Aging raises every unreserved way by the same amount, so the order is the
+  same before and after it.
 - With no candidate, the RRIP victim stands.
-- The key of the last selection is zero after reset, and every own selection (eviction or
-  maintenance) updates it.
 
-A search sees the tracker as it was registered at the end of the I cycle of its pass, which
-includes every input up to and including that cycle. The I cycle of a pass is not visible at
-the ports, so a model that predicts victims exactly under the search must either keep the
-tracker inputs and the sweep quiet while a request is in flight or accept the victim for any
-tracker value from the request's address handshake to its response.
+The chosen way replaces the RRIP victim in every respect. It is written back, its bank sets the
+tracker bit and goes out on ``o_hint_bank``, and it takes the new line with RRPV 2 as the MRU
+way. The other ways are aged exactly as for the RRIP victim.
+
+The last key is the bank group of the last DIRTY line that this slice selected for write-back,
+by eviction or by a maintenance step. It is zero after reset. A search compares against the key
+left by every pass issued before its own.
+
+A search sees the tracker as registered at the end of its pass's I cycle, so every tracker
+input up to and including that cycle counts (own selections, peer sets, controller clears and
+the sweep) and no later one does.
+
+Note that the own selection of the pass just ahead reaches the tracker at that pass's W, which
+can come after the I cycle of the next pass, so the next search may not see it. The I cycle is
+not visible at the ports. A model that predicts victims exactly under the search must either
+keep the tracker inputs and the sweep quiet while a request is in flight, or accept the victim
+for any tracker value from the request's address handshake to its response. ``SEARCH_DIS`` is
+read once per pass, in the cycle after I.
+
+The lanes that compute bank IDs read ways 0 to 3 from the tag macro before SECDED correction.
+When the RRIP victim, or the way of a maintenance step, is one of those ways and its tag entry
+holds a corrected error, its bank for the tracker test, the tracker set and ``o_hint_bank`` is
+the hash of the stored bits and can differ from the bank of the line. This changes only the
+victim choice and the hint, never data.
 
 Predicting victims from the ports
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

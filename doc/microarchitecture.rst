@@ -279,23 +279,78 @@ the lowest invalid unreserved way, or else the lowest unreserved way at RRPV 3 a
 has been aged by 3 minus the largest unreserved RRPV. The interface specification gives the
 exact rule.
 
-.. note::
+The search runs when the RRIP victim is CLEAN, or DIRTY with its bank marked. It looks for a
+valid, DIRTY, unreserved, non-MRU way with a clean tag entry and an unmarked bank, highest RRPV
+first, then a bank group key other than the last one this slice selected, then the lowest way.
+All of the search (lanes, tracker view, candidate choice and the last key) is in
+``cml_repl_search`` under ``cml_repl``, so its area can be read from the hierarchy.
 
-   The current RTL implements plain SRRIP. The search lanes are not built, the RRIP victim
-   always stands and ``SEARCH_DIS`` has no effect yet. The tracker, the hash and the
-   outgoing hint are built.
+Four lanes cover four ways per cycle: ways 0 to 3 at T1, 4 to 7 at T2, 8 to 11 at S3 and 12 to
+15 at S4. This is why passes that need bank IDs take the four-cycle beat. Only long passes use
+the lanes, and a long pass closes the next issue slot, so two passes never need them at once.
+Each lane does three things in one cycle:
 
-The search will run when the RRIP victim is CLEAN, or DIRTY with its bank marked. It looks for
-a valid, DIRTY, unreserved, non-MRU way with a clean tag entry and an unmarked bank, highest
-RRPV first, then a bank group key other than the last one this slice selected, then the lowest
-way. Four lanes cover four ways per cycle over T1, T2, S3 and S4, which is why passes that
-need bank IDs take the four-cycle beat. Only long passes use the lanes, and a long pass closes
-the next issue slot, so two passes never need them at once.
+- hashes one way's line address with the eight masks (``cml_bank_hash``),
+- selects that bank's tracker bit (256:1),
+- compares the bank group with the last key.
 
-Lanes hash the raw tag bits from the macro in parallel with SECDED to keep T1 short. A way
-with a nonzero syndrome is never a candidate, which only loses a candidate. The set-index part
-of the hash is common to every way, so a lane hashes tag bits only. The search sees the
-tracker as registered at the end of the pass's I cycle.
+The T1 lanes hash the raw tag bits from the macro in parallel with SECDED, to keep T1 short.
+Later lanes take the corrected entries from the decision registers. A way with a nonzero
+syndrome is never a candidate, so a raw hash only matters for the RRIP victim or a maintenance
+way in ways 0 to 3, whose bank can then be wrong for the tracker test and the hint. Each lane
+hashes the whole line address, set bits included. Synthesis keeps every hierarchy, so a
+separate set hash would be a fifth hash instance with most of its inputs tied off.
+
+We keep the per-pass state small:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 15 60
+
+   * - Register
+     - Bits
+     - Contents
+   * - ``tracker_r``
+     - 256
+     - Copy of ``i_tracker`` taken at the end of T1. The T1 lanes read the port and later
+       lanes read the copy, so the whole pass sees the tracker as registered at the end of I.
+   * - ``eligible_r``
+     - 16
+     - Ways that are valid, DIRTY, error-free, unreserved and not MRU, from T1.
+   * - ``search_r``, ``target_dirty_r``
+     - 2
+     - The pass may move its victim (an allocation with ``SEARCH_DIS`` low at T1 and an RRIP
+       victim that is not INVALID), and the RRIP victim is DIRTY.
+   * - best candidate
+     - 16
+     - Valid, RRPV, key bit, way and bank of the best candidate so far.
+   * - ``target_marked_r``, ``bank_r``
+     - 9
+     - Tracker bit and bank of the RRIP victim or the maintenance way, then of the chosen way.
+   * - ``key_r``
+     - 6
+     - Bank group of the last own DIRTY selection, zero after reset.
+
+The choice is folded in every lane cycle. Each lane's candidate gets the score {RRPV, key
+differs}, a two-level tree picks the best lane (the lower way wins a tie), and the result is
+merged into the running best, which always holds lower ways and so also wins a tie. At S4 the
+victim moves when the pass may search, the RRIP victim is CLEAN or its lane found it marked, and
+a candidate exists. The move loads the victim and bank registers at the end of S4 together
+with the row change that the tag pipeline registers in the same cycle, so W only ever sees the
+final victim. SRRIP aging is not touched, and the inserted line gets RRPV 2 and MRU in the
+chosen way.
+
+The last key is loaded at W from the victim bank whenever a DIRTY victim is selected. A T1 lane
+in that same cycle takes the W bank directly, so every search compares against the key of all
+earlier passes.
+
+The longest real search path is in S4: decision register, 4:1 tag select, masked parity over
+the line address, 256:1 tracker select, score tree, move, victim select, row change decode.
+The T1 path is the same lane work starting from the macro output, without the decode. Because
+the T1 and S4 lanes share one set of gates, static timing also reports paths from the T1
+inputs (MSHR CAM, reserved ways, RRIP victim) through the move into the row change register.
+They cannot occur, because a move is only made in S4, but they are timed like any other path
+and no exception is set for them.
 
 Bank tracker
 ------------

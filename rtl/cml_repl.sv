@@ -1,4 +1,4 @@
-// SRRIP victim, replacement row update and bank lanes of the pass in flight.
+// SRRIP victim, replacement row update and the bank-aware search of the pass in flight.
 module cml_repl
   import cml_pkg::*;
 #(
@@ -16,8 +16,13 @@ module cml_repl
     input  logic [      WAYS-1:0] i_resv,
     input  logic                  i_fixed,         // the pass names its way (maintenance)
     input  way_t                  i_fixed_way,
+    input  logic                  i_search,        // allocation with the search enabled
+    input  logic [      WAYS-1:0] i_dirty,
+    input  logic [      WAYS-1:0] i_error,         // nonzero syndrome
+    input  logic [     BANKS-1:0] i_tracker,
     output logic                  o_victim_valid,
     output way_t                  o_victim,
+    output way_t                  o_victim_next,   // victim after this cycle, for the row change
 
     // BANK LANES
     input  logic                          i_lane_valid,
@@ -26,6 +31,7 @@ module cml_repl
     input  set_t                          i_lane_set,
     input  hash_mask_t [      BANK_W-1:0] i_hash_mask,
     output bank_t                         o_victim_bank,
+    input  logic                          i_select,       // W of a DIRTY victim
 
     // ROW UPDATE AT W
     input  way_t                  i_touch_way,
@@ -94,6 +100,8 @@ module cml_repl
   way_t                          victim_r;
   logic [  WAYS-1:0][RRPV_W-1:0] rrpv_r;
   logic [RRPV_W-1:0]             age_r;
+  logic                          move;
+  way_t                          choice;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -108,30 +116,48 @@ module cml_repl
       victim_r <= pick;
       rrpv_r   <= rrpv;
       age_r    <= age;
+    end else if (move) begin
+      victim_r <= choice;
     end
   end
 
   assign o_victim_valid = victim_valid_r;
   assign o_victim       = victim_r;
+  assign o_victim_next  = move ? choice : victim_r;
 
-  // BANK LANES
-  // The T1 lanes look for the victim being loaded.
+  // BANK-AWARE SEARCH
+  // The T1 lanes look for the victim being loaded. An INVALID RRIP victim
+  // always stands, so it never starts a search.
   way_t lane_target;
+  logic search;
 
   assign lane_target = i_load ? pick : victim_r;
+  assign search      = i_search && !i_fixed && !(|invalid_free);
 
   cml_repl_search #(
       .LANES(LANES)
   ) u_search (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_lane_valid (i_lane_valid),
-      .i_lane_group (i_lane_group),
-      .i_lane_tag   (i_lane_tag),
-      .i_lane_set   (i_lane_set),
-      .i_hash_mask  (i_hash_mask),
-      .i_target     (lane_target),
-      .o_target_bank(o_victim_bank)
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_load      (i_load),
+      .i_search    (search),
+      .i_dirty     (i_dirty),
+      .i_error     (i_error),
+      .i_resv      (i_resv),
+      .i_mru       (i_row[MRU_LSB+:WAY_W]),
+      .i_row_rrpv  (rrpv[LANES-1:0]),
+      .i_held_rrpv (rrpv_r),
+      .i_tracker   (i_tracker),
+      .i_lane_valid(i_lane_valid),
+      .i_lane_group(i_lane_group),
+      .i_lane_tag  (i_lane_tag),
+      .i_lane_set  (i_lane_set),
+      .i_hash_mask (i_hash_mask),
+      .i_target    (lane_target),
+      .o_move      (move),
+      .o_choice    (choice),
+      .o_bank      (o_victim_bank),
+      .i_select    (i_select)
   );
 
   // ROW UPDATE
@@ -148,11 +174,6 @@ module cml_repl
 
   assign o_row = {i_touch_way, rrpv_new};
 
-  // The MRU way is only read by the bank-aware search, which is not built,
-  // so the RRIP victim stands in every pass.
-  logic unused_mru;
-  assign unused_mru = ^i_row[MRU_LSB+:WAY_W];
-
 `ifndef SYNTHESIS
   // ASSERTIONS
   a_victim_unreserved :
@@ -162,6 +183,9 @@ module cml_repl
   a_victim_candidate :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_load && !i_fixed && (|unreserved) |-> candidates[rrip_victim]);
+
+  a_move_after_load :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) move |-> !i_load && victim_valid_r);
 `endif
 
 endmodule

@@ -389,7 +389,9 @@ module cml_tag_pipe
   set_t                     lane_set;
   logic                     victim_valid;
   way_t                     victim;
+  way_t                     victim_next;
   bank_t                    victim_bank;
+  logic                     own_select;
   logic                     touch;
   way_t                     touch_way;
 
@@ -415,14 +417,20 @@ module cml_tag_pipe
       .i_resv        (i_mshr_resv_mask),
       .i_fixed       (is_maint(t1_pass_r.kind)),
       .i_fixed_way   (t1_pass_r.way),
+      .i_search      (t1_alloc && !i_search_disable),
+      .i_dirty       (way_dirty),
+      .i_error       (entry_error),
+      .i_tracker     (i_tracker),
       .o_victim_valid(victim_valid),
       .o_victim      (victim),
+      .o_victim_next (victim_next),
       .i_lane_valid  (lane_valid),
       .i_lane_group  (lane_group),
       .i_lane_tag    (lane_tag),
       .i_lane_set    (lane_set),
       .i_hash_mask   (i_hash_mask),
       .o_victim_bank (victim_bank),
+      .i_select      (own_select),
       .i_touch_way   (touch_way),
       .i_touch_insert(x_alloc_r),
       .o_row         (repl_new_row)
@@ -515,9 +523,11 @@ module cml_tag_pipe
   logic [      WAYS-1:0] w_modify_ways_r;
   logic [TAG_DATA_W-1:0] w_modify_data_r;
 
+  // A search that moves the victim does so at the end of S4, in time for the
+  // row change that is registered in the same cycle.
   always_comb begin
     modify       = 1'b0;
-    modify_way   = victim;
+    modify_way   = victim_next;
     modify_state = victim_state;
     modify_tag   = x_maint ? victim_data[TAG_W-1:0] : x_tag;
 
@@ -604,7 +614,8 @@ module cml_tag_pipe
   assign o_wbq_alloc_valid = w_now && evict;
   assign o_wbq_alloc_line = make_line(victim_data[TAG_W-1:0], x_set);
 
-  assign o_track_set_valid = w_now && evict;
+  assign own_select = w_now && evict;
+  assign o_track_set_valid = own_select;
   assign o_track_set_bank = victim_bank;
 
   assign o_maint_done_valid = w_now && x_maint;
@@ -620,11 +631,6 @@ module cml_tag_pipe
   // BUSY SLOTS
   assign o_busy_valid = {x_valid_r, t1_valid_r};
   assign o_busy_set = {x_set, t1_set};
-
-  // The bank-aware search is not built, so the RRIP victim stands in every
-  // pass and neither the tracker nor the disable bit is read yet.
-  logic unused_search;
-  assign unused_search = ^{i_tracker, i_search_disable};
 
 `ifndef SYNTHESIS
   // ASSERTIONS
@@ -661,6 +667,10 @@ module cml_tag_pipe
   a_maint_way :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     w_now && x_maint |-> victim == x_pass_r.way);
+
+  a_moved_victim_evicts :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    x_valid_r && victim_next != victim |-> !w_now ##1 w_now && x_alloc_r && evict);
 
   a_single_match :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) t1_rows |-> $onehot0(tag_match));

@@ -1,4 +1,4 @@
-// Random test of the tag pipeline against an SRRIP reference model of the set rows.
+// Random test of the tag pipeline against a reference model of the set rows and the victim search.
 module cml_tag_pipe_tb;
   import cml_pkg::*;
 
@@ -13,6 +13,8 @@ module cml_tag_pipe_tb;
   localparam int unsigned TAG_POOL = 24;
   localparam int unsigned NORMAL_BEAT = 3;  // I to W
   localparam int unsigned LONG_BEAT = 5;
+  localparam int unsigned RAW_LANE_WAYS = 4;  // ways hashed from the macro bits at T1
+  localparam int unsigned KEY_W = BANK_W - BANK_GROUP_LSB;
 
   // Flight classes
   localparam int unsigned KIND_HIT = 0;
@@ -26,6 +28,20 @@ module cml_tag_pipe_tb;
   localparam int unsigned INJECT_NONE = 0;
   localparam int unsigned INJECT_CE = 1;
   localparam int unsigned INJECT_UE = 2;
+
+  // Tracker stimulus
+  localparam int unsigned TRACK_SPARSE = 0;  // few bits set, a few change per cycle
+  localparam int unsigned TRACK_DENSE = 1;  // most bits set, a few change per cycle
+  localparam int unsigned TRACK_CHURN = 2;  // every bit random in every cycle
+
+  // Search rules, each left out once to see that it decided a pass
+  localparam int unsigned RULE_NONE = 0;
+  localparam int unsigned RULE_SYNDROME = 1;
+  localparam int unsigned RULE_MRU = 2;
+  localparam int unsigned RULE_RESERVED = 3;
+  localparam int unsigned RULE_MARKED = 4;
+  localparam int unsigned RULE_KEY = 5;
+  localparam int unsigned RULES = 6;
 
   // DUT PORTS
   logic                           clk;
@@ -129,6 +145,9 @@ module cml_tag_pipe_tb;
   tag_t tag_pool[TAG_POOL];
   int unsigned free_percent;  // MSHR and WBQ release rate
   int unsigned inject_percent;
+  int unsigned scramble_percent;  // backdoor changes of RRPVs, MRU and DIRTY state
+  int unsigned tracker_mode;
+  int unsigned disable_flip_percent;
   bit issue_enable;
 
   // REFERENCE MODEL OF THE ROWS
@@ -138,6 +157,7 @@ module cml_tag_pipe_tb;
   way_t model_mru[SETS];
   int unsigned inject_kind[SETS][WAYS];
   tag_t inject_raw[SETS][WAYS];  // tag bits as stored after a CE
+  logic [KEY_W-1:0] model_key;  // bank group of the last own DIRTY selection
 
   // MSHR AND WBQ MODELS
   logic mshr_valid[MSHRS];
@@ -160,6 +180,9 @@ module cml_tag_pipe_tb;
     bit                           long_pass;
     bit                           reads_rows;
     way_t                         way;           // hit, attach, victim or maintenance way
+    way_t                         rrip_way;
+    bit                           searched;
+    bit                           moved;
     bit                           victim_dirty;
     line_addr_t                   victim_line;
     bank_t                        victim_bank;
@@ -205,6 +228,13 @@ module cml_tag_pipe_tb;
   int unsigned cover_near_miss;  // stored tag one bit from the pass tag, no hit
   int unsigned cover_long;
   int unsigned cover_back_to_back;  // a pass in T1 while the previous one is at W
+  int unsigned cover_search_clean;  // search from a CLEAN RRIP victim moved the victim
+  int unsigned cover_search_marked;  // search from a DIRTY marked RRIP victim moved the victim
+  int unsigned cover_search_none;  // search found no candidate
+  int unsigned cover_search_unmarked;  // DIRTY unmarked RRIP victim stood without a search
+  int unsigned cover_search_disabled;  // the disable bit kept a victim the search would move
+  int unsigned cover_search_key_bypass;  // a T1 pass saw the key of the W pass in that cycle
+  int unsigned cover_rule[RULES];  // passes where leaving out a rule changes the choice
 
   // RANDOM NUMBERS
   function automatic int unsigned next_random();
@@ -257,6 +287,45 @@ module cml_tag_pipe_tb;
     return bank;
   endfunction
 
+  // Bank of a way as the lanes hash it. Ways of the T1 lanes are hashed from
+  // the stored bits, so a corrected tag bit there reaches the bank uncorrected.
+  function automatic bank_t lane_bank(input set_t set, input int unsigned way);
+    tag_t tag;
+    tag = model_tag[set][way];
+    if (way < RAW_LANE_WAYS && inject_kind[set][way] == INJECT_CE) tag = inject_raw[set][way];
+    return bank_of(make_line(tag, set));
+  endfunction
+
+  // BANK-AWARE SEARCH MODEL
+  // Candidates are valid, DIRTY, error-free, unreserved, not MRU and unmarked.
+  // The highest RRPV wins, then a bank group other than the last key, then the
+  // lowest way. One rule can be left out to measure whether it mattered.
+  function automatic int search_choice(input set_t set, input logic [WAYS-1:0] resv,
+                                       input logic [WAYS-1:0][STATE_W-1:0] state,
+                                       input logic [WAYS-1:0][RRPV_W-1:0] rrpv,
+                                       input logic [BANKS-1:0] view, input int unsigned skip);
+    int    best;
+    bit    best_other;
+    bit    other;
+    bank_t bank;
+    best       = -1;
+    best_other = 1'b0;
+    for (int w = 0; w < WAYS; w++) begin
+      if (state[w] != LINE_DIRTY) continue;
+      if (skip != RULE_SYNDROME && inject_kind[set][w] != INJECT_NONE) continue;
+      if (skip != RULE_MRU && way_t'(w) == model_mru[set]) continue;
+      if (skip != RULE_RESERVED && resv[w]) continue;
+      bank = lane_bank(set, w);
+      if (skip != RULE_MARKED && view[bank]) continue;
+      other = (skip == RULE_KEY) || bank[BANK_W-1:BANK_GROUP_LSB] != model_key;
+      if (best < 0 || rrpv[w] > rrpv[best] || (rrpv[w] == rrpv[best] && other && !best_other)) begin
+        best       = w;
+        best_other = other;
+      end
+    end
+    return best;
+  endfunction
+
   // BACKDOOR ACCESS TO THE ROW MACROS
   function automatic logic [TAG_ROW_W-1:0] tag_row(input set_t set);
     return u_dut.u_tag_ram.g_flops.memory[set];
@@ -291,6 +360,7 @@ module cml_tag_pipe_tb;
       wbq_valid[e] = 1'b0;
       wbq_pins[e]  = 0;
     end
+    model_key = '0;
     flights.delete();
     row_checks.delete();
   endtask
@@ -346,6 +416,24 @@ module cml_tag_pipe_tb;
     end
     wbq_cam_hit = newest >= 0;
     wbq_cam_idx = wbq_idx_t'(newest < 0 ? 0 : newest);
+  endtask
+
+  // TRACKER AND DISABLE BIT
+  // i_tracker stands for the register in cml_blp, so its value in the T1 cycle
+  // of a pass is the tracker registered at the end of that pass's I cycle.
+  task automatic fill_tracker(input int unsigned percent);
+    for (int unsigned b = 0; b < BANKS; b++) tracker[b] = chance(percent);
+  endtask
+
+  task automatic drive_tracker();
+    case (tracker_mode)
+      TRACK_CHURN: begin
+        for (int unsigned b = 0; b < BANKS; b += 32) tracker[b+:32] = next_random();
+      end
+      TRACK_SPARSE: repeat (4) tracker[pick(BANKS)] = chance(8);
+      default: repeat (4) tracker[pick(BANKS)] = chance(85);
+    endcase
+    if (chance(disable_flip_percent)) search_disable = !search_disable;
   endtask
 
   // ISSUE
@@ -413,7 +501,8 @@ module cml_tag_pipe_tb;
     bit                             found;
     bit                             is_read;
     bit                             is_write;
-    tag_t                           hash_tag;
+    bit                             invalid_victim;
+    int                             choice;
 
     set                 = line_set(flight.pass.line);
     tag                 = line_tag(flight.pass.line);
@@ -430,6 +519,8 @@ module cml_tag_pipe_tb;
     flight.err_ue       = 1'b0;
     flight.err_way      = '0;
     flight.way          = '0;
+    flight.searched     = 1'b0;
+    flight.moved        = 1'b0;
     flight.victim_dirty = 1'b0;
     flight.wbq_hit      = wbq_cam_hit;
     flight.wbq_idx      = wbq_cam_idx;
@@ -508,6 +599,7 @@ module cml_tag_pipe_tb;
             flight.way = way_t'(w);
           end
         end
+        invalid_victim = found;
         if (!found) begin
           top = 0;
           for (int unsigned w = 0; w < WAYS; w++) begin
@@ -525,6 +617,32 @@ module cml_tag_pipe_tb;
             end
           end
           if (!found) fail("model found no victim");
+        end
+
+        // Bank-aware search, with the tracker and disable bit of this T1 cycle
+        flight.rrip_way = flight.way;
+        if (!invalid_victim) begin
+          choice = search_choice(set, resv, state, flight.new_rrpv, tracker, RULE_NONE);
+          if (state[flight.way] == LINE_DIRTY && !tracker[lane_bank(set, flight.way)]) begin
+            cover_search_unmarked++;
+          end else if (search_disable) begin
+            if (choice >= 0) cover_search_disabled++;
+          end else begin
+            flight.searched = 1'b1;
+            if (choice >= 0) begin
+              flight.moved = 1'b1;
+              if (state[flight.way] == LINE_CLEAN) cover_search_clean++;
+              else cover_search_marked++;
+              flight.way = way_t'(choice);
+            end else begin
+              cover_search_none++;
+            end
+            for (int unsigned rule = RULE_SYNDROME; rule < RULES; rule++) begin
+              if (search_choice(set, resv, state, flight.new_rrpv, tracker, rule) != choice) begin
+                cover_rule[rule]++;
+              end
+            end
+          end
         end
         flight.victim_dirty = state[flight.way] == LINE_DIRTY;
         flight.evict = flight.victim_dirty;
@@ -548,14 +666,8 @@ module cml_tag_pipe_tb;
       flight.new_mru = flight.way;
     end
 
-    // Lanes hash ways 0 to 3 from the raw macro bits, so a corrected tag bit
-    // in those ways reaches the bank as stored.
-    hash_tag = model_tag[set][flight.way];
-    if (flight.way < 4 && inject_kind[set][flight.way] == INJECT_CE) begin
-      hash_tag = inject_raw[set][flight.way];
-    end
     flight.victim_line = make_line(model_tag[set][flight.way], set);
-    flight.victim_bank = bank_of(make_line(hash_tag, set));
+    flight.victim_bank = lane_bank(set, flight.way);
     flight.w_cycle = flight.issue_cycle + (flight.long_pass ? LONG_BEAT : NORMAL_BEAT);
   endtask
 
@@ -652,14 +764,16 @@ module cml_tag_pipe_tb;
     bit expect_attach;
     bit expect_maint;
     int unsigned ops;
+    int unsigned earlier_errors;
     set_t set;
 
-    set           = line_set(flight.pass.line);
-    is_write      = flight.pass.kind == PASS_WRITE;
-    expect_b      = is_write || flight.pass.kind == PASS_WRITE_ERR;
-    expect_alloc  = flight.kind == KIND_ALLOC && flight.fill;
-    expect_attach = flight.kind == KIND_ATTACH;
-    expect_maint  = flight.kind == KIND_MAINT;
+    earlier_errors = errors;
+    set            = line_set(flight.pass.line);
+    is_write       = flight.pass.kind == PASS_WRITE;
+    expect_b       = is_write || flight.pass.kind == PASS_WRITE_ERR;
+    expect_alloc   = flight.kind == KIND_ALLOC && flight.fill;
+    expect_attach  = flight.kind == KIND_ATTACH;
+    expect_maint   = flight.kind == KIND_MAINT;
 
     // B in pass order
     if (b_valid !== expect_b) fail($sformatf("B valid %b, expected %b", b_valid, expect_b));
@@ -778,6 +892,11 @@ module cml_tag_pipe_tb;
            flight.err_ue,
            flight.err_way
            ));
+    end
+
+    if (errors > earlier_errors && flight.kind == KIND_ALLOC) begin
+      $display("  allocation in set %0d: RRIP way %0d, search ran %b, moved to way %0d %b", set,
+               flight.rrip_way, flight.searched, flight.way, flight.moved);
     end
   endtask
 
@@ -903,12 +1022,13 @@ module cml_tag_pipe_tb;
 
   // RANDOM EVENTS BETWEEN PASSES
   task automatic random_events(input bit issued, input set_t issued_set);
-    int unsigned                 m;
-    int unsigned                 e;
-    int unsigned                 w;
-    int unsigned                 flip;
-    set_t                        set;
-    logic        [TAG_ROW_W-1:0] row;
+    int unsigned                  m;
+    int unsigned                  e;
+    int unsigned                  w;
+    int unsigned                  flip;
+    set_t                         set;
+    logic        [ TAG_ROW_W-1:0] row;
+    logic        [REPL_ROW_W-1:0] repl;
 
     // An MSHR finishes. Its set must be idle, as the completion holds the set.
     if (chance(free_percent)) begin
@@ -927,10 +1047,40 @@ module cml_tag_pipe_tb;
       if (wbq_valid[e] && wbq_pins[e] == 0) wbq_valid[e] = 1'b0;
     end
 
+    // An idle set gets random RRPVs, a random MRU way, or a way that turns
+    // DIRTY or CLEAN, written through the backdoor with good check bits
+    if (chance(scramble_percent)) begin
+      set = set_pool[pick(SET_POOL)];
+      if (!set_in_flight(set) && !(issued && set == issued_set) && !(set inside {row_checks})) begin
+        if (chance(50)) begin
+          model_mru[set] = way_t'(next_random());
+          repl = '0;
+          repl[MRU_LSB+:WAY_W] = model_mru[set];
+          for (int unsigned way = 0; way < WAYS; way++) begin
+            model_rrpv[set][way] = RRPV_W'(next_random());
+            repl[way*RRPV_W+:RRPV_W] = model_rrpv[set][way];
+          end
+          u_dut.u_repl_ram.g_flops.memory[set] = repl;
+        end else begin
+          w = pick(WAYS);
+          if (inject_kind[set][w] == INJECT_NONE && model_state[set][w] != LINE_INVALID) begin
+            model_state[set][w] = model_state[set][w] == LINE_DIRTY ? LINE_CLEAN : LINE_DIRTY;
+            row = tag_row(set);
+            row[w*TAG_ENTRY_W+:TAG_ENTRY_W] = code_entry(model_state[set][w], model_tag[set][w]);
+            u_dut.u_tag_ram.g_flops.memory[set] = row;
+          end
+        end
+      end
+    end
+
     // A tag entry is corrupted in an idle set
     if (chance(inject_percent)) begin
       set = chance(80) ? set_pool[pick(SET_POOL)] : set_t'(next_random());
       w   = pick(WAYS);
+      // Mostly a DIRTY way, the kind the search has to skip
+      for (int unsigned tries = 0; tries < 8 && model_state[set][w] != LINE_DIRTY; tries++) begin
+        if (chance(70)) w = pick(WAYS);
+      end
       if (!set_in_flight(
               set
           ) && !(issued && set == issued_set) && !(set inside {row_checks}) &&
@@ -967,7 +1117,7 @@ module cml_tag_pipe_tb;
     set_t    got_busy       [$];
 
     drive_lookups();
-    tracker = {(BANKS / 32) {next_random()}};
+    drive_tracker();
     expect_slot = slot_expected();
     issue = 1'b0;
     pass_valid = 1'b0;
@@ -998,15 +1148,23 @@ module cml_tag_pipe_tb;
       end
     end
 
-    // Rows written at the last W
+    // Rows written at the last W, and the last key
     while (row_checks.size() != 0) check_rows(row_checks.pop_front());
+    if (u_dut.u_repl.u_search.key_r !== model_key) begin
+      fail($sformatf("last key %h, model %h", u_dut.u_repl.u_search.key_r, model_key));
+    end
 
-    // T1 and W
+    // T1 and W. A selection at W sets the key that a T1 search in the same
+    // cycle compares against, so the model takes it first.
     at_t1 = -1;
     at_w  = -1;
     foreach (flights[f]) begin
       if (flights[f].issue_cycle + 1 == cycle) at_t1 = f;
       if (flights[f].decided && flights[f].w_cycle == cycle) at_w = f;
+    end
+    if (at_w >= 0 && flights[at_w].evict) begin
+      if (at_t1 >= 0) cover_search_key_bypass++;
+      model_key = flights[at_w].victim_bank[BANK_W-1:BANK_GROUP_LSB];
     end
     if (at_t1 >= 0) begin
       flight = flights[at_t1];
@@ -1050,6 +1208,28 @@ module cml_tag_pipe_tb;
     cycle++;
   endtask
 
+  // Dense masks spread the banks. Sparse bank-group masks make the groups of
+  // the ways in a set collide, so the last key often decides a tie.
+  task automatic random_masks(input bit sparse_groups);
+    for (int unsigned k = 0; k < BANK_W; k++) begin
+      hash_mask[k] = hash_mask_t'({next_random(), next_random()});
+      if (sparse_groups && k >= BANK_GROUP_LSB) begin
+        hash_mask[k] = '0;
+        if (chance(40)) hash_mask[k][pick(MASK_W)] = 1'b1;
+      end
+    end
+  endtask
+
+  task automatic new_epoch();
+    free_percent         = 5 + pick(40);
+    inject_percent       = pick(4);
+    scramble_percent     = pick(8);
+    disable_flip_percent = pick(3) == 0 ? 0 : 1 + pick(20);
+    tracker_mode         = pick(3);
+    if (tracker_mode == TRACK_SPARSE) fill_tracker(8);
+    else if (tracker_mode == TRACK_DENSE) fill_tracker(85);
+  endtask
+
   // Called at a falling edge. Cycle 0 is the one in which reset is released.
   task automatic apply_reset(input int unsigned cycles);
     rst_n = 1'b0;
@@ -1078,9 +1258,8 @@ module cml_tag_pipe_tb;
     pass_valid = 1'b0;
     pass = '0;
     search_disable = chance(50);
-    for (int unsigned k = 0; k < BANK_W; k++) begin
-      hash_mask[k] = hash_mask_t'({next_random(), next_random()});
-    end
+    tracker = '0;
+    random_masks(seed % 2 == 0);
     for (int unsigned s = 0; s < SET_POOL; s++) set_pool[s] = set_t'(next_random());
     // Tags come in pairs one bit apart, so near misses are common
     for (int unsigned t = 0; t < TAG_POOL; t += 2) begin
@@ -1089,22 +1268,21 @@ module cml_tag_pipe_tb;
       tag_pool[t+1]       = tag_pool[t];
       tag_pool[t+1][flip] = !tag_pool[t][flip];
     end
-    free_percent   = 20;
-    inject_percent = 2;
-    issue_enable   = 1'b1;
+    new_epoch();
+    issue_enable = 1'b1;
 
     model_reset();
     apply_reset(3);
     run_init();
 
     while (passes < PASSES) begin
-      if (passes % 3000 == 0) begin
-        free_percent   = 5 + pick(40);
-        inject_percent = pick(4);
-      end
+      if (passes % 3000 == 0) new_epoch();
       if (passes == RESET_AT) begin
         // Reset with passes in flight, then start over from initialization
+        // with the other kind of hash masks
         passes++;
+        rst_n = 1'b0;
+        random_masks(seed % 2 != 0);
         apply_reset(1 + pick(4));
         run_init();
       end
@@ -1128,6 +1306,13 @@ module cml_tag_pipe_tb;
              cover_write_err);
     $display("tag CE %0d, UE %0d, hit on corrected entry %0d, near tags %0d", cover_ce, cover_ue,
              cover_ce_hit, cover_near_miss);
+    $display("search moved from CLEAN %0d, from marked DIRTY %0d, no candidate %0d",
+             cover_search_clean, cover_search_marked, cover_search_none);
+    $display("unmarked DIRTY stood %0d, held by disable %0d, key from the W pass %0d",
+             cover_search_unmarked, cover_search_disabled, cover_search_key_bypass);
+    $display("choice decided by syndrome %0d, MRU %0d, reservation %0d, tracker %0d, key %0d",
+             cover_rule[RULE_SYNDROME], cover_rule[RULE_MRU], cover_rule[RULE_RESERVED],
+             cover_rule[RULE_MARKED], cover_rule[RULE_KEY]);
 
     if (errors != 0) begin
       $display("FAIL cml_tag_pipe_tb: %0d mismatches", errors);
@@ -1140,7 +1325,12 @@ module cml_tag_pipe_tb;
         cover_aging == 0 || cover_from_wbq == 0 || cover_maint_write_back == 0 ||
         cover_maint_invalidate == 0 || cover_maint_retry == 0 || cover_read_err == 0 ||
         cover_write_err == 0 || cover_ce == 0 || cover_ue == 0 || cover_ce_hit == 0 ||
-        cover_near_miss == 0 || cover_back_to_back == 0) begin
+        cover_near_miss == 0 || cover_back_to_back == 0 || cover_search_clean == 0 ||
+        cover_search_marked == 0 || cover_search_none == 0 || cover_search_unmarked == 0 ||
+        cover_search_disabled == 0 || cover_search_key_bypass == 0 ||
+        cover_rule[RULE_SYNDROME] == 0 || cover_rule[RULE_MRU] == 0 ||
+        cover_rule[RULE_RESERVED] == 0 || cover_rule[RULE_MARKED] == 0 ||
+        cover_rule[RULE_KEY] == 0) begin
       $display("FAIL cml_tag_pipe_tb: an outcome was never reached");
       $fatal(1);
     end
