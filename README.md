@@ -93,15 +93,30 @@ counted in the closing line `N passed, M failed`.
 
 ## Measured results
 
+Figures from the 256 KiB build unless the row says otherwise. Synthesis figures are before
+placement, at the slow corner, with no wire load.
+
 | figure | target | measured | make target |
 |---|---|---|---|
 | first read-hit beat after the AR handshake, idle | at most 14 cycles | 11 cycles (both builds) | `make test` (`rd_hit_latency`) |
 | R-channel busy, all-hit random reads, no backpressure | at least 90% | 99.6% | `make test` (`rd_hit_stream_busy`) |
+| distinct banks holding writes when a controller queue starts a drain, search on against off, 16 requesters, write-heavy, footprint four times the slice | at least 20% more | 36.15 against 29.93, +20.8% | `make test` (`bank_spread`, 256 KiB build) |
+| same, 2 MiB build | at least 20% more | 36.27 against 29.93, +21.2% | `make bank_full` |
+| hit rate, search on against off (reads and partial writes) | within 1 point | 25.12% against 24.92% (256 KiB), 25.06% against 24.98% (2 MiB) | `make test`, `make bank_full` |
+| tracker, hash and search logic, share of standard-cell area excluding macros, 2 MiB build | at most 4% | 6.00% (cml_blp 315.3, cml_repl_search 544.8, four cml_bank_hash 71.8 each, of 19,116.2 um2) | `make synth` |
+| worst setup slack at 400 MHz, 2 MiB build | at least 0 | +513 ps | `make synth` |
+| fill bandwidth, read misses with random IDs, memory latency 52 cycles | none stated | 23.3 bytes a cycle (9.3 GB/s) | `make test` (`miss_stream_bandwidth`) |
+| write-back throughput, eviction-heavy traffic | none stated | 5.5 GB/s | `make test` (`eviction_heavy`) |
+
+The bank figure depends on the write rate of the fifteen peer hint generators, which the
+requirements do not give. We set 40 write-backs per peer every 10,000 cycles before the first
+measurement. With no peers the gain was 30.5%, and with 100 and 200 write-backs it fell to 15.4%
+and 10.8%.
 
 ## Known issues
 
 | test or item | reason |
 |---|---|
-| `search_victim_rule` | The bank-aware search is not in the RTL yet, so the RRIP victim always stands. |
-| `search_bank_spread` | Same cause: the bank-parallelism target needs the search. |
-| `random_maintenance` | The testbench watchdog counts idle time before requests are queued, so a clean-all walk longer than its limit trips it while the slice is idle. |
+| area share of the tracker, hash and search logic | 6.00% in `make synth` against the 4% target. `cml_blp` and the four lane hashes alone take 3.15%. |
+| bank figure against the peer write rate | The +20% target is met at the peer write rate we chose, and missed at higher peer rates (see above). |
+| fill bandwidth below 12.8 GB/s | `miss_stream_bandwidth` reaches 9.3 GB/s with random IDs, where same-ID reads wait for each other as the ordering rules require. No target is stated for it. |
