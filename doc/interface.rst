@@ -690,9 +690,10 @@ The last key is the bank group of the last DIRTY line that this slice selected f
 by eviction or by a maintenance step. It is zero after reset. A search compares against the key
 left by every pass issued before its own.
 
-A search sees the tracker as registered at the end of its pass's I cycle, so every tracker
-input up to and including that cycle counts (own selections, peer sets, controller clears and
-the sweep) and no later one does.
+A search tests way w against the tracker as registered at the end of cycle I + w/4 of its pass
+(w/4 rounded down, so ways 0 to 3 at the end of the I cycle and ways 12 to 15 three cycles
+later), so every tracker input up to and including that cycle counts for that way (own
+selections, peer sets, controller clears and the sweep) and no later one does.
 
 Note that the own selection of the pass just ahead reaches the tracker at that pass's W, which
 can come after the I cycle of the next pass, so the next search may not see it. The I cycle is
@@ -1031,7 +1032,8 @@ Fields
      - ``FAIL``
      - RO
      - 0
-     - A write-back the operation waited for got an error response. Cleared by the next GO.
+     - A write-back the operation waited for or started got an error response. Cleared by the
+       next GO of a set/way operation.
    * - ``CLEANALL_CTRL``
      - [0]
      - ``GO``
@@ -1055,7 +1057,8 @@ Fields
      - ``FAIL``
      - RO
      - 0
-     - A write-back the clean-all waited for got an error response. Cleared by the next GO.
+     - A write-back the clean-all waited for or started got an error response. Cleared by the
+       next clean-all GO.
    * - ``IRQ_STATUS``
      - [0]
      - ``CE``
@@ -1231,7 +1234,8 @@ The operation is one maintenance step on that way:
 records which WBQ entries are occupied at that moment. ``BUSY`` falls once every one of those
 entries has had its B, so a line written back by the step is in memory when ``BUSY`` reads 0.
 ``SETWAY_DONE`` is then set in ``IRQ_STATUS``. ``FAIL`` is set when any of the recorded entries
-got SLVERR or DECERR, even if the entry held a line from ordinary traffic.
+got SLVERR or DECERR, even if the entry held a line from ordinary traffic, and also when a
+write-back that the operation itself started got one before the entries were recorded.
 
 A write to ``SETWAY_CTRL`` while a set/way operation or a clean-all is busy is ignored, all of
 its fields included.

@@ -58,6 +58,7 @@ module cml_csr
   localparam logic [3:0] ID_MAJOR = 4'd1;
   localparam logic [3:0] ID_MINOR = 4'd0;
   localparam int unsigned COUNT_W = 16;
+  localparam int unsigned EVENTS_W = $clog2(ERR_SOURCES + 1);
   localparam int unsigned IRQ_W = 4;
   localparam int unsigned IRQ_CE = 0;
   localparam int unsigned IRQ_UE = 1;
@@ -141,36 +142,49 @@ module cml_csr
   assign o_pslverr = access && !mapped;
 
   // ERROR EVENTS
-  logic             event_any;
-  logic       [1:0] event_count;
-  logic             event_ce;
-  logic             event_ue;
-  err_event_t       event_first;
+  logic                      event_any;
+  logic       [EVENTS_W-1:0] event_count;
+  logic       [EVENTS_W-1:0] ce_events;
+  logic       [EVENTS_W-1:0] ue_events;
+  logic                      event_ce;
+  logic                      event_ue;
+  err_event_t                event_first;
+  logic                      count_clear;
+  logic       [   COUNT_W:0] ce_sum;
+  logic       [   COUNT_W:0] ue_sum;
+  logic       [ COUNT_W-1:0] ce_count_nxt;
+  logic       [ COUNT_W-1:0] ue_count_nxt;
 
   function automatic logic is_correctable(input err_kind_e kind);
     return (kind == ERR_TAG_CE) || (kind == ERR_DATA_CE) || (kind == ERR_WB_CE);
   endfunction
 
+  // The lowest source wins the log, so the loop runs from the highest down.
   always_comb begin
-    event_any   = 1'b0;
-    event_count = '0;
-    event_ce    = 1'b0;
-    event_ue    = 1'b0;
     event_first = '0;
+    ce_events   = '0;
+    ue_events   = '0;
     for (int source = ERR_SOURCES - 1; source >= 0; source--) begin
       if (i_err[source].valid && i_err[source].kind != ERR_NONE) begin
         event_first = i_err[source];
-        if (event_any) event_count = 2'd2;
-        else event_count = 2'd1;
-        event_any = 1'b1;
-        if (is_correctable(i_err[source].kind)) event_ce = 1'b1;
-        else event_ue = 1'b1;
+        if (is_correctable(i_err[source].kind)) ce_events = ce_events + 1'b1;
+        else ue_events = ue_events + 1'b1;
       end
     end
   end
 
-  // Several correctable or uncorrectable events in one cycle add one to their count, so the
-  // counts are a lower bound when sources report together.
+  assign event_count  = ce_events + ue_events;
+  assign event_any    = event_count != '0;
+  assign event_ce     = ce_events != '0;
+  assign event_ue     = ue_events != '0;
+
+  // Saturating counts. A write clears them before the events of its own cycle are added.
+  assign count_clear  = write && word_addr == ADDR_ERR_COUNT;
+  assign ce_sum       = (count_clear ? '0 : {1'b0, ce_count_r}) + (COUNT_W + 1)'(ce_events);
+  assign ue_sum       = (count_clear ? '0 : {1'b0, ue_count_r}) + (COUNT_W + 1)'(ue_events);
+  assign ce_count_nxt = ce_sum[COUNT_W] ? '1 : ce_sum[COUNT_W-1:0];
+  assign ue_count_nxt = ue_sum[COUNT_W] ? '1 : ue_sum[COUNT_W-1:0];
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       search_disable_r <= 1'b0;
@@ -214,7 +228,7 @@ module cml_csr
       if (event_any) begin
         if (!log_valid_r || (write && word_addr == ADDR_ERR_INFO && i_pwdata[0])) begin
           log_valid_r    <= 1'b1;
-          log_overflow_r <= (event_count > 2'd1);
+          log_overflow_r <= event_count > EVENTS_W'(1);
           log_kind_r     <= event_first.kind;
           log_way_r      <= event_first.way;
           log_line_r     <= event_first.line;
@@ -223,14 +237,8 @@ module cml_csr
         end
       end
 
-      // saturating counts
-      if (write && word_addr == ADDR_ERR_COUNT) begin
-        ce_count_r <= '0;
-        ue_count_r <= '0;
-      end else begin
-        if (event_ce && ce_count_r != '1) ce_count_r <= ce_count_r + 1'b1;
-        if (event_ue && ue_count_r != '1) ue_count_r <= ue_count_r + 1'b1;
-      end
+      ce_count_r <= ce_count_nxt;
+      ue_count_r <= ue_count_nxt;
 
       irq_r <= |(irq_status_r & irq_enable_r);
     end

@@ -52,7 +52,11 @@ module cml_csr_maint
   logic                         offer_valid_r;
   logic       [     STEP_W-1:0] offer_step_r;
   logic       [WBQ_ENTRIES-1:0] wait_b_r;
-  logic                         fail_r;
+  logic       [WBQ_ENTRIES-1:0] own_b_r;  // write-backs of this operation's own steps
+  logic       [WBQ_ENTRIES-1:0] occupied_r;
+  logic                         wrote_back_r;
+  logic                         setway_fail_r;
+  logic                         cleanall_fail_r;
 
   // Steps are recorded in issue order so a retry result can be matched to its set and way,
   // because results come back in pass order.
@@ -75,15 +79,17 @@ module cml_csr_maint
   logic                         load_from_retry;
   logic                         steps_finished;
   logic                         drained;
+  logic       [WBQ_ENTRIES-1:0] b_done_mask;
+  logic                         b_error;
 
   assign start = (state_r == SEQ_IDLE) && (i_setway_go || i_cleanall_go);
 
   // STEP OFFER
   // Every accepted step can come back as a retry, so a new step is offered only while the
-  // retry queue has room for all of them.
+  // retry queue has room for all of them. A retried step is already counted.
   assign load_from_retry = !retry_empty;
-  assign load = (state_r == SEQ_STEPS) && !offer_valid_r && (load_from_retry || !walk_done_r) &&
-      (32'(step_count) + 32'(retry_count) + 1 < STEP_DEPTH);
+  assign load = (state_r == SEQ_STEPS) && !offer_valid_r &&
+      (load_from_retry || !walk_done_r && 32'(step_count) + 32'(retry_count) < STEP_DEPTH);
 
   assign o_maint_valid = offer_valid_r;
   assign o_maint = '{
@@ -129,19 +135,30 @@ module cml_csr_maint
 
   // SEQUENCE
   assign steps_finished = walk_done_r && !offer_valid_r && retry_empty && step_empty && !retry_push;
-  assign drained = (wait_b_r & ~(WBQ_ENTRIES'(i_wbq_b_done_valid) << i_wbq_b_done_idx)) == '0;
+  assign b_done_mask = WBQ_ENTRIES'(i_wbq_b_done_valid) << i_wbq_b_done_idx;
+  assign drained = (wait_b_r & ~b_done_mask) == '0;
+
+  // A write-back error fails the operation when the entry is one the operation recorded, or
+  // one that its own step filled. The step's entry is the one that became occupied in the cycle
+  // after its result, because the WBQ allocates once per W.
+  assign b_error = i_wbq_b_done_valid && i_wbq_b_done_err &&
+      (own_b_r[i_wbq_b_done_idx] || state_r == SEQ_DRAIN && wait_b_r[i_wbq_b_done_idx]);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      state_r       <= SEQ_IDLE;
-      cleanall_r    <= 1'b0;
-      invalidate_r  <= 1'b0;
-      next_step_r   <= '0;
-      walk_done_r   <= 1'b0;
-      offer_valid_r <= 1'b0;
-      offer_step_r  <= '0;
-      wait_b_r      <= '0;
-      fail_r        <= 1'b0;
+      state_r         <= SEQ_IDLE;
+      cleanall_r      <= 1'b0;
+      invalidate_r    <= 1'b0;
+      next_step_r     <= '0;
+      walk_done_r     <= 1'b0;
+      offer_valid_r   <= 1'b0;
+      offer_step_r    <= '0;
+      wait_b_r        <= '0;
+      own_b_r         <= '0;
+      occupied_r      <= '0;
+      wrote_back_r    <= 1'b0;
+      setway_fail_r   <= 1'b0;
+      cleanall_fail_r <= 1'b0;
     end else begin
       // step offer held until accepted
       if (load) begin
@@ -163,7 +180,9 @@ module cml_csr_maint
             invalidate_r <= i_setway_go && i_setway.invalidate;
             next_step_r  <= i_setway_go ? {i_setway.set, i_setway.way} : '0;
             walk_done_r  <= 1'b0;
-            fail_r       <= 1'b0;
+            // each FAIL bit is cleared only by a GO of its own kind
+            if (i_setway_go) setway_fail_r <= 1'b0;
+            else cleanall_fail_r <= 1'b0;
           end
         end
 
@@ -185,9 +204,19 @@ module cml_csr_maint
         default: state_r <= SEQ_IDLE;
       endcase
 
-      // Any write-back error while the operation runs marks it failed. This can include a
-      // write-back the operation did not cause, which errs on the side of reporting.
-      if (state_r != SEQ_IDLE && i_wbq_b_done_valid && i_wbq_b_done_err) fail_r <= 1'b1;
+      // OWN WRITE-BACKS
+      occupied_r   <= i_wbq_occupied;
+      wrote_back_r <= i_maint_done_valid && i_maint_result.wrote_back;
+      if (start) begin
+        own_b_r <= '0;
+      end else begin
+        own_b_r <= (own_b_r | (wrote_back_r ? i_wbq_occupied & ~occupied_r : '0)) & ~b_done_mask;
+      end
+
+      if (b_error) begin
+        if (cleanall_r) cleanall_fail_r <= 1'b1;
+        else setway_fail_r <= 1'b1;
+      end
     end
   end
 
@@ -196,11 +225,11 @@ module cml_csr_maint
   assign o_cleanall_busy = (state_r != SEQ_IDLE) && cleanall_r;
   assign o_setway_done   = (state_r == SEQ_DRAIN) && drained && !cleanall_r;
   assign o_cleanall_done = (state_r == SEQ_DRAIN) && drained && cleanall_r;
-  assign o_setway_fail   = fail_r && !cleanall_r;
-  assign o_cleanall_fail = fail_r && cleanall_r;
+  assign o_setway_fail   = setway_fail_r;
+  assign o_cleanall_fail = cleanall_fail_r;
 
   logic unused_full;
-  assign unused_full = ^{step_full, retry_full, i_maint_result.wrote_back};
+  assign unused_full = ^{step_full, retry_full};
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -208,6 +237,10 @@ module cml_csr_maint
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_maint_valid && !i_maint_accept |=> o_maint_valid && $stable(
       o_maint
+  ));
+  a_own_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) wrote_back_r |-> $onehot(
+      i_wbq_occupied & ~occupied_r
   ));
   a_result_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_maint_done_valid |-> !step_empty);

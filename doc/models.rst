@@ -1,0 +1,240 @@
+Protocol models
+===============
+
+The ordering rules of the slice are model-checked in Murphi. The models follow the documents,
+not the RTL. There are two, both at the smallest size at which requests collide on one set:
+
+- ``dv/model/cml_msg.m`` is a message model. Every pass is one atomic step, and every message
+  between the units and to memory is a separate step, so the model covers every order in which
+  those messages can arrive.
+- ``dv/model/cml_pipe.m`` is a cycle model of the tag pipeline. One transition is one clock
+  cycle, and the pass timing, holds, credits and completion follow the unit interfaces of the
+  slice microarchitecture document cycle by cycle.
+
+``make model`` runs both with Rumur (the Debian ``rumur`` package) and fails if either reports
+an error, does not finish within five minutes, or cannot be built. It is not part of CI.
+
+Message model
+-------------
+
+The model holds one set with two ways and three lines, so a miss evicts a valid line. Two IDs
+issue reads, full-line writes and partial writes to any line, and clean or clean-and-invalidate
+steps run on any unreserved way.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 15 55
+
+   * - Structure
+     - Size
+     - Modelled behaviour
+   * - MSHRs
+     - 2
+     - Line, reserved way, fill source, waiting list of two requests (merge full at two),
+       victim-op retire, fill, completion that streams the list in order
+   * - WBQ entries
+     - 2
+     - Line, data, forward source, pin, wait for the B of an older entry of the same line
+   * - Data-op queue
+     - 3
+     - In order. Read to R, write, read-modify-write, victim read to the WBQ, fence
+   * - Reads outstanding
+     - 2
+     - Two per ID at most, two in total
+   * - Memory
+     - 3 lines
+     - Reads a line when the AR arrives and stores a write-back when it returns the B, so a
+       read that slips ahead of a write-back sees the old data. R and B return in any order.
+
+A request is issued at its pass, and the holds and credits of the issue stage are checked
+there. A read records the newest data of its line at its pass, and its R must carry that value.
+Writes update the newest value at their pass, because B is sent at W.
+
+Data is one bit per line. Only line 0 is ever written with new data. The other lines stay at
+0, so a read of them that returns 1 shows that data moved between lines. A partial write flips
+the bit, which makes its result depend on the data it merges into.
+
+The model checks these properties in every state:
+
+- no two MSHRs hold one line, and no line sits in two ways;
+- a read returns the newest data at its pass, and R leaves in order within its ID;
+- write-backs of one line reach memory in eviction order, each once;
+- at rest, memory or a DIRTY way holds the newest data of every line, and a CLEAN copy matches
+  it;
+- at most one WBQ entry of a line is a forward source, and a pinned entry has its MSHR;
+- every message arrives in a state that expects it (R, B, victim data, victim-op retire and
+  forwards are each an error otherwise);
+- after the requesters stop, the slice reaches rest. A drain flag can be raised in any state,
+  after which no request is issued, and a drain state with no enabled transition is reported
+  as a deadlock. Every transition in a drain finishes queued work, so the drain cannot loop.
+
+We also tried Rumur's ``liveness`` property for the last item. Its proof ran at about ten
+states per second on a 4.9 million state space, so we use the drain flag instead.
+
+Cycle model
+-----------
+
+The cycle model has two sets. Set 0 holds two ways and takes three lines, and set 1 holds one
+line, so a pass on set 1 can run beside a pass on set 0. It has two MSHRs with two waiting
+requests each, two WBQ entries and a data-op queue of five. Each cycle the memory may return
+one R and one B, R may be stalled for a read op, and the replacement may pick any allowed way.
+
+The timing is that of the slice microarchitecture document, section Tag pipeline:
+
+- passes are issued on even cycles, with T1 at 1 and W at 3, or at 5 for a long pass;
+- a long pass is known at T1 and blocks the issue slot of cycle 2;
+- holds at issue are the set conflict (a pass in flight or an MSHR streaming on the set), the
+  read ID hold on the pending-miss bit, merge full and set full;
+- credits at issue are a free MSHR per pass in flight plus one for reads and partial writes, a
+  free WBQ entry per pass in flight plus one, and ``2 * busy + 3`` free op-queue slots;
+- T1 reads the tags, the MSHR CAM and the WBQ CAM from registered state, sets the pending-miss
+  bit and pins the forward source;
+- W writes the tags, allocates or attaches the MSHR, allocates the WBQ entry, pushes up to two
+  ops and sends the AR;
+- an MSHR takes the set when its fill is written, and pushes one op per cycle while no pass on
+  the set is in flight and ``2 * busy + 1`` slots are free. It frees at the end of its last push;
+- victim-op retire, landing, pin and unpin are seen from the next cycle.
+
+A run starts cold (every way INVALID) or warm (line 0 DIRTY with new data and line 1 CLEAN in
+set 0, line 3 CLEAN in set 1) and issues at most three requests. It checks the properties of the
+message model, and also that no two passes share a stage or a W cycle, the op queue never
+overflows, a fill never writes a way in the cycle an op uses it, and an attach never meets an
+MSHR that has gone. A drain flag makes memory answer at once and R never stall, and two drain
+cycles in a row that change nothing are reported as a deadlock.
+
+Results
+-------
+
+Both models pass. The run times are the range over three runs with two threads on a shared
+machine.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 25 20 25
+
+   * - Model
+     - States
+     - Run time
+     - Result
+   * - Message model
+     - 6,509,568
+     - 165 to 181 s
+     - No error found
+   * - Cycle model
+     - 2,692,344
+     - 60 to 69 s
+     - No error found
+
+No counterexample was found against the rules of the microarchitecture at these sizes.
+
+To show that each check can fail, we removed one rule at a time from a copy of a model. Every
+removal below gave a counterexample. The stimulus of each is a directed top-level test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 36 22 18
+
+   * - Rule removed
+     - Stimulus
+     - Result
+     - Test
+   * - Fill waits for the victim op
+     - Partial write miss to A, and the fill returns before the allocation's fence retires
+     - Victim-op retire after the fill
+     - ``victim_fence_r_stall``
+   * - Pin keeps the entry past its B
+     - Evict dirty A, miss on A, and the B of A's entry returns before the fill is read
+     - The MSHR waits for the freed entry forever
+     - ``wbq_pin_b_race``
+   * - Pin has priority over B (cycle model)
+     - Miss on A whose WBQ entry gets its B in the T1 cycle of the miss
+     - Fill source lost between T1 and W
+     - ``wbq_pin_b_race``
+   * - New AW waits for the older B
+     - Clean dirty A with AWREADY low, write A, evict A again by a miss, then let memory
+       return the second B first
+     - Write-backs out of order
+     - ``setway_clean_reevict_order``
+   * - Older entry stops forwarding
+     - Full write to A, clean A, write A, clean A again
+     - Two forward sources
+     - ``evict_refill_reevict``
+   * - Misses look up the WBQ
+     - Write A, evict it, read A before its B
+     - Stale read
+     - ``wbq_forward``
+   * - Read ID hold
+     - ID 1 reads A (miss), ID 1 then reads B, which is in the cache
+     - R out of order within ID 1
+     - ``same_id_hit_behind_miss``
+   * - Attaching write marks the way DIRTY
+     - Read miss on A, full write to A before the fill, then let the slice go idle
+     - A CLEAN way holds data that memory lacks
+     - ``write_attach_then_evict``
+   * - Set conflict hold (cycle model)
+     - Two IDs read A in consecutive issue slots
+     - Two MSHRs on one line
+     - ``back_to_back_same_line_miss``
+   * - Long pass blocks the next slot (cycle model)
+     - Dirty-victim miss on set 0, then a request to set 1 in the next slot
+     - Two passes in W in one cycle
+     - ``long_pass_slot``
+   * - MSHR credit counts passes in flight (cycle model)
+     - Misses on both sets in consecutive slots with one MSHR free
+     - No MSHR at W
+     - ``mshr_full``
+
+Decisions the specification must state
+--------------------------------------
+
+Writing the models forced these choices. Each holds in both models, and the interface
+specification must state them.
+
+- The pass is the point of order for one line. A read returns the data of every write whose
+  pass came before its own, including writes still waiting in an MSHR, whose B was already
+  sent.
+- A miss on a line that has a live WBQ entry fills from the newest such entry, whether or not
+  its B has returned, and never from memory. No AR is sent for a line while it has an entry.
+- A second eviction of a line takes a new entry. The older entry stops forwarding at once, and
+  the new AW waits for the older entry's B, not for its AW handshake.
+- An entry whose B returns while it is pinned stays valid and readable until the pin clears.
+  Only its MSHR reads it, because every later request to the line attaches to that MSHR.
+- A write that attaches to an MSHR makes the reserved way DIRTY in its own pass, and a partial
+  write miss allocates the way DIRTY. The way is reserved, so it cannot be chosen as a victim
+  before the write is merged.
+- Any unreserved way is a safe victim. The RRIP order and the bank-aware search never affect
+  the properties above.
+- Ops queued before an allocation's victim op or fence see the old line of the way. Ops queued
+  after the MSHR streams see the new line.
+- A pin set at T1 wins over a B for the same entry in that cycle. The cycle model fails without
+  this rule.
+- The MSHR checks for passes in flight on its set before every push, not only the first, and
+  frees at the end of the cycle of its last push. With that rule the first push may come in the
+  cycle that raises ``o_stream_valid``, because a pass issued in that cycle either attaches and
+  is streamed after the others or finds the way no longer reserved at T1 and hits. The stream
+  hold on the set then only keeps new passes from delaying the MSHR. Removing the hold, or
+  letting the first push share the claim cycle, gave no counterexample.
+- The fill port takes one write per cycle. A memory beat goes before a WBQ forward beat.
+- The issue stage needs only the registered pending-miss bit for the read ID hold. Issue is on
+  even cycles, so the previous pass has always finished T1.
+- With the op-queue credit of ``2 * busy + 3``, a queue of four or fewer slots never lets two
+  passes overlap. A build with such a queue runs one pass at a time.
+
+What the models leave out
+-------------------------
+
+- Both models: ECC, poison and error responses, the bank tracker and the bank-aware search,
+  unsupported requests, exclusive accesses, the AR and AW queues and the ID wait buffer (a held
+  request simply waits), the B queue, and per-ID B order, which holds because B is sent at W in
+  pass order.
+- Message model: passes are atomic, so it has no pipeline timing. Write-backs leave in any
+  order rather than oldest first. Maintenance has no retry step, because a step on a reserved
+  way is not issued. Clean-all is not modelled.
+- Cycle model: at most three requests per run, no maintenance passes, one beat per fill and per
+  victim read, AW accepted in the cycle after the data lands, and one op per cycle from the
+  queue head. At this size it does not fill the op queue while two passes and a stream op are
+  pending, so it does not show that the ``2 * busy + 3`` and ``2 * busy + 1`` credits are tight.
+  Lowering either by one gave no counterexample, and the overflow is checked only by the RTL
+  assertions.
+- Neither model measures the completion bound of the requirements. The drain checks show
+  progress, not a number of cycles.
