@@ -699,7 +699,8 @@ Note that the own selection of the pass just ahead reaches the tracker at that p
 can come after the I cycle of the next pass, so the next search may not see it. The I cycle is
 not visible at the ports. A model that predicts victims exactly under the search must either
 keep the tracker inputs and the sweep quiet while a request is in flight, or accept the victim
-for any tracker value from the request's address handshake to its response. ``SEARCH_DIS`` is
+for any tracker values from the request's address handshake to its response, taken group by
+group (each group of four ways may see a different value). ``SEARCH_DIS`` is
 read once per pass, in the cycle after I.
 
 The lanes that compute bank IDs read ways 0 to 3 from the tag macro before SECDED correction.

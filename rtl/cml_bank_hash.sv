@@ -1,10 +1,12 @@
 // XOR bank hash: each bank bit is the parity of the masked line address.
 module cml_bank_hash
   import cml_pkg::*;
-(
-    input  logic       [MASK_W-1:0] i_addr,  // PA[HASH_MSB:6]
-    input  hash_mask_t [BANK_W-1:0] i_mask,
-    output bank_t                   o_bank
+#(
+    parameter int unsigned ADDR_BITS = MASK_W  // hashed address bits, gathered by the caller
+) (
+    input  logic  [ADDR_BITS-1:0]                i_addr,
+    input  logic  [   BANK_W-1:0][ADDR_BITS-1:0] i_mask,
+    output bank_t                                o_bank
 );
 
   always_comb begin

@@ -1,4 +1,4 @@
-// Bank-aware victim search: bank lanes, tracker view, candidate choice and last key.
+// Bank-aware victim search: bank lanes, tracker look-up, candidate choice and last key.
 module cml_repl_search
   import cml_pkg::*;
 #(
@@ -11,14 +11,13 @@ module cml_repl_search
 
     // PASS AT T1
     input logic                         i_load,
-    input logic                         i_search,     // allocation whose victim may move
+    input logic                         i_search,    // allocation whose victim may move
     input logic [ WAYS-1:0]             i_dirty,
-    input logic [ WAYS-1:0]             i_error,      // nonzero syndrome
+    input logic [ WAYS-1:0]             i_error,     // nonzero syndrome
     input logic [ WAYS-1:0]             i_resv,
     input way_t                         i_mru,
-    input logic [LANES-1:0][RRPV_W-1:0] i_row_rrpv,   // T1 lane ways as read
-    input logic [ WAYS-1:0][RRPV_W-1:0] i_held_rrpv,  // held from T1 on
-    input logic [BANKS-1:0]             i_tracker,
+    input logic [LANES-1:0][RRPV_W-1:0] i_row_rrpv,  // T1 lane ways as read
+    input logic [ WAYS-1:0][RRPV_W-1:0] i_held_rrpv, // held from T1 on
 
     // LANES
     input logic                          i_lane_valid,
@@ -26,6 +25,7 @@ module cml_repl_search
     input tag_t       [       LANES-1:0] i_lane_tag,
     input set_t                          i_lane_set,
     input hash_mask_t [      BANK_W-1:0] i_hash_mask,
+    input logic       [       BANKS-1:0] i_tracker,
 
     // RRIP VICTIM OR MAINTENANCE WAY
     input way_t i_target,
@@ -40,6 +40,12 @@ module cml_repl_search
 );
 
   localparam int unsigned KEY_W = BANK_W - BANK_GROUP_LSB;
+  localparam int unsigned SET_HASH_W =
+      INDEX_POS >= MASK_W ? 0 : INDEX_POS + SET_W > MASK_W ? MASK_W - INDEX_POS : SET_W;
+  localparam int unsigned TAG_HASH_W = MASK_W - SET_HASH_W;
+  localparam int unsigned LOOKUP_LOW_W = 5;
+  localparam int unsigned LOOKUP_COLUMNS = 1 << LOOKUP_LOW_W;
+  localparam int unsigned LOOKUP_ROWS = BANKS / LOOKUP_COLUMNS;
   localparam int unsigned SCORE_W = RRPV_W + 1;
 
   typedef logic [KEY_W-1:0] key_t;
@@ -55,18 +61,6 @@ module cml_repl_search
   function automatic candidate_t better(input candidate_t low, input candidate_t high);
     return (high.valid && (!low.valid || high.score > low.score)) ? high : low;
   endfunction
-
-  // TRACKER VIEW
-  // T1 lanes read the port and later lanes a copy taken at T1, so every lane of a
-  // pass sees the tracker as cml_blp registered it at the end of the I cycle.
-  logic [BANKS-1:0] tracker_r;
-  logic [BANKS-1:0] tracker_view;
-
-  assign tracker_view = i_load ? i_tracker : tracker_r;
-
-  always_ff @(posedge i_clk) begin
-    tracker_r <= tracker_view;
-  end
 
   // PASS STATE FROM T1
   logic            search_r;
@@ -115,27 +109,72 @@ module cml_repl_search
     end
   end
 
+  // HASH MASK SPLIT
+  // Tag bits fill the line address from bit 0 upwards around the set field, so
+  // the hashed ones are the low TAG_HASH_W bits of the tag.
+  logic  [BANK_W-1:0][TAG_HASH_W-1:0] tag_mask;
+  bank_t                              set_bank;
+
+  for (genvar bank_bit = 0; bank_bit < BANK_W; bank_bit++) begin : g_tag_mask
+    assign tag_mask[bank_bit] = TAG_HASH_W'(line_tag(line_addr_t'(i_hash_mask[bank_bit])));
+  end
+
+  // SET HASH
+  // The set is the same for all lanes, so its part of the hash is computed once.
+  if (SET_HASH_W > 0) begin : g_set_hash
+    logic [BANK_W-1:0][SET_HASH_W-1:0] set_mask;
+
+    for (genvar bank_bit = 0; bank_bit < BANK_W; bank_bit++) begin : g_set_mask
+      assign set_mask[bank_bit] = SET_HASH_W'(line_set(line_addr_t'(i_hash_mask[bank_bit])));
+    end
+
+    cml_bank_hash #(
+        .ADDR_BITS(SET_HASH_W)
+    ) u_hash (
+        .i_addr(i_lane_set[SET_HASH_W-1:0]),
+        .i_mask(set_mask),
+        .o_bank(set_bank)
+    );
+  end else begin : g_no_set_hash
+    assign set_bank = '0;
+  end
+
   // LANES
-  way_t       [LANES-1:0]             lane_way;
-  bank_t      [LANES-1:0]             lane_bank;
-  logic       [LANES-1:0]             lane_marked;
-  candidate_t [LANES-1:0]             lane_candidate;
-  logic       [LANES-1:0][MASK_W-1:0] lane_line;
+  // Each lane reads the tracker register in its own cycle.
+  way_t       [LANES-1:0] lane_way;
+  bank_t      [LANES-1:0] lane_tag_bank;
+  bank_t      [LANES-1:0] lane_bank;
+  logic       [LANES-1:0] lane_marked;
+  candidate_t [LANES-1:0] lane_candidate;
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
-    logic [RRPV_W-1:0] rrpv;
-    logic              usable;
+    logic [        RRPV_W-1:0] rrpv;
+    logic                      usable;
+    logic [LOOKUP_COLUMNS-1:0] column_select;
+    logic [   LOOKUP_ROWS-1:0] row_marked;
 
-    assign lane_way[lane]  = {i_lane_group, LANE_W'(lane)};
-    assign lane_line[lane] = MASK_W'(make_line(i_lane_tag[lane], i_lane_set));
+    assign lane_way[lane] = {i_lane_group, LANE_W'(lane)};
 
-    cml_bank_hash u_hash (
-        .i_addr(lane_line[lane]),
-        .i_mask(i_hash_mask),
-        .o_bank(lane_bank[lane])
+    cml_bank_hash #(
+        .ADDR_BITS(TAG_HASH_W)
+    ) u_hash (
+        .i_addr(i_lane_tag[lane][TAG_HASH_W-1:0]),
+        .i_mask(tag_mask),
+        .o_bank(lane_tag_bank[lane])
     );
 
-    assign lane_marked[lane] = tracker_view[lane_bank[lane]];
+    assign lane_bank[lane] = lane_tag_bank[lane] ^ set_bank;
+    // The look-up is a one-hot AND-OR over the low bank bits followed by a
+    // small mux, because that maps to fewer cells than a plain 256:1 mux.
+    always_comb begin
+      column_select = '0;
+      column_select[lane_bank[lane][LOOKUP_LOW_W-1:0]] = 1'b1;
+      for (int unsigned row = 0; row < LOOKUP_ROWS; row++) begin
+        row_marked[row] = |(column_select & i_tracker[row*LOOKUP_COLUMNS+:LOOKUP_COLUMNS]);
+      end
+    end
+
+    assign lane_marked[lane] = row_marked[lane_bank[lane][BANK_W-1:LOOKUP_LOW_W]];
     assign rrpv = i_load ? i_row_rrpv[lane] : i_held_rrpv[lane_way[lane]];
     assign usable = i_load ? eligible[lane] : eligible_r[lane_way[lane]];
 
@@ -218,6 +257,20 @@ module cml_repl_search
 
 `ifndef SYNTHESIS
   // ASSERTIONS
+  logic [WAYS-1:0] marked_r;  // bank marked in the cycle of the way's lane
+  logic [WAYS-1:0] marked_now;
+
+  always_comb begin
+    marked_now = marked_r;
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
+      if (i_lane_valid) marked_now[lane_way[lane]] = lane_marked[lane];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    marked_r <= marked_now;
+  end
+
   a_lane_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_lane_valid |-> !$isunknown(
       {i_lane_group, i_lane_set, i_target, search_r}
@@ -229,7 +282,7 @@ module cml_repl_search
 
   a_move_candidate :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_move |-> eligible_r[o_choice] && !tracker_r[best_nxt.bank] && o_choice != i_target);
+    o_move |-> eligible_r[o_choice] && !marked_now[o_choice] && o_choice != i_target);
 
   a_key_follows_select :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_select |=> key_r == $past(

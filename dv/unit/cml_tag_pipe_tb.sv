@@ -14,6 +14,7 @@ module cml_tag_pipe_tb;
   localparam int unsigned NORMAL_BEAT = 3;  // I to W
   localparam int unsigned LONG_BEAT = 5;
   localparam int unsigned RAW_LANE_WAYS = 4;  // ways hashed from the macro bits at T1
+  localparam int unsigned LANE_CYCLES = WAYS / RAW_LANE_WAYS;  // T1, T2, S3 and S4
   localparam int unsigned KEY_W = BANK_W - BANK_GROUP_LSB;
 
   // Flight classes
@@ -79,6 +80,8 @@ module cml_tag_pipe_tb;
   logic          [           1:0] op_valid;
   data_op_t      [           1:0] op;
   logic          [     BANKS-1:0] tracker;
+  logic          [     BANKS-1:0] tracker_ahead     [LANE_CYCLES];  // this cycle and the next three
+  logic          [     BANKS-1:0] tracker_newest;
   logic                           track_set_valid;
   bank_t                          track_set_bank;
   logic                           search_disable;
@@ -303,7 +306,7 @@ module cml_tag_pipe_tb;
   function automatic int search_choice(input set_t set, input logic [WAYS-1:0] resv,
                                        input logic [WAYS-1:0][STATE_W-1:0] state,
                                        input logic [WAYS-1:0][RRPV_W-1:0] rrpv,
-                                       input logic [BANKS-1:0] view, input int unsigned skip);
+                                       input logic [WAYS-1:0] marked, input int unsigned skip);
     int    best;
     bit    best_other;
     bit    other;
@@ -316,7 +319,7 @@ module cml_tag_pipe_tb;
       if (skip != RULE_MRU && way_t'(w) == model_mru[set]) continue;
       if (skip != RULE_RESERVED && resv[w]) continue;
       bank = lane_bank(set, w);
-      if (skip != RULE_MARKED && view[bank]) continue;
+      if (skip != RULE_MARKED && marked[w]) continue;
       other = (skip == RULE_KEY) || bank[BANK_W-1:BANK_GROUP_LSB] != model_key;
       if (best < 0 || rrpv[w] > rrpv[best] || (rrpv[w] == rrpv[best] && other && !best_other)) begin
         best       = w;
@@ -419,20 +422,24 @@ module cml_tag_pipe_tb;
   endtask
 
   // TRACKER AND DISABLE BIT
-  // i_tracker stands for the register in cml_blp, so its value in the T1 cycle
-  // of a pass is the tracker registered at the end of that pass's I cycle.
+  // i_tracker stands for the register in cml_blp, and every lane reads it in
+  // its own cycle (T1 to S4). Values are made three cycles ahead, so the model
+  // knows at T1 what the later lanes of the pass will see.
   task automatic fill_tracker(input int unsigned percent);
-    for (int unsigned b = 0; b < BANKS; b++) tracker[b] = chance(percent);
+    for (int unsigned b = 0; b < BANKS; b++) tracker_newest[b] = chance(percent);
   endtask
 
   task automatic drive_tracker();
     case (tracker_mode)
       TRACK_CHURN: begin
-        for (int unsigned b = 0; b < BANKS; b += 32) tracker[b+:32] = next_random();
+        for (int unsigned b = 0; b < BANKS; b += 32) tracker_newest[b+:32] = next_random();
       end
-      TRACK_SPARSE: repeat (4) tracker[pick(BANKS)] = chance(8);
-      default: repeat (4) tracker[pick(BANKS)] = chance(85);
+      TRACK_SPARSE: repeat (4) tracker_newest[pick(BANKS)] = chance(8);
+      default: repeat (4) tracker_newest[pick(BANKS)] = chance(85);
     endcase
+    for (int unsigned k = 0; k + 1 < LANE_CYCLES; k++) tracker_ahead[k] = tracker_ahead[k+1];
+    tracker_ahead[LANE_CYCLES-1] = tracker_newest;
+    tracker = tracker_ahead[0];
     if (chance(disable_flip_percent)) search_disable = !search_disable;
   endtask
 
@@ -503,6 +510,7 @@ module cml_tag_pipe_tb;
     bit                             is_write;
     bit                             invalid_victim;
     int                             choice;
+    logic [  WAYS-1:0]              marked;
 
     set                 = line_set(flight.pass.line);
     tag                 = line_tag(flight.pass.line);
@@ -619,11 +627,15 @@ module cml_tag_pipe_tb;
           if (!found) fail("model found no victim");
         end
 
-        // Bank-aware search, with the tracker and disable bit of this T1 cycle
+        // Bank-aware search, with the disable bit of this T1 cycle and the
+        // tracker of the cycle of each way's lane
         flight.rrip_way = flight.way;
+        for (int unsigned w = 0; w < WAYS; w++) begin
+          marked[w] = tracker_ahead[w/RAW_LANE_WAYS][lane_bank(set, w)];
+        end
         if (!invalid_victim) begin
-          choice = search_choice(set, resv, state, flight.new_rrpv, tracker, RULE_NONE);
-          if (state[flight.way] == LINE_DIRTY && !tracker[lane_bank(set, flight.way)]) begin
+          choice = search_choice(set, resv, state, flight.new_rrpv, marked, RULE_NONE);
+          if (state[flight.way] == LINE_DIRTY && !marked[flight.way]) begin
             cover_search_unmarked++;
           end else if (search_disable) begin
             if (choice >= 0) cover_search_disabled++;
@@ -638,7 +650,7 @@ module cml_tag_pipe_tb;
               cover_search_none++;
             end
             for (int unsigned rule = RULE_SYNDROME; rule < RULES; rule++) begin
-              if (search_choice(set, resv, state, flight.new_rrpv, tracker, rule) != choice) begin
+              if (search_choice(set, resv, state, flight.new_rrpv, marked, rule) != choice) begin
                 cover_rule[rule]++;
               end
             end
@@ -1259,6 +1271,8 @@ module cml_tag_pipe_tb;
     pass = '0;
     search_disable = chance(50);
     tracker = '0;
+    tracker_newest = '0;
+    foreach (tracker_ahead[k]) tracker_ahead[k] = '0;
     random_masks(seed % 2 == 0);
     for (int unsigned s = 0; s < SET_POOL; s++) set_pool[s] = set_t'(next_random());
     // Tags come in pairs one bit apart, so near misses are common

@@ -103,8 +103,8 @@ placement, at the slow corner, with no wire load.
 | distinct banks holding writes when a controller queue starts a drain, search on against off, 16 requesters, write-heavy, footprint four times the slice | at least 20% more | 36.15 against 29.93, +20.8% | `make test` (`bank_spread`, 256 KiB build) |
 | same, 2 MiB build | at least 20% more | 36.27 against 29.93, +21.2% | `make bank_full` |
 | hit rate, search on against off (reads and partial writes) | within 1 point | 25.12% against 24.92% (256 KiB), 25.06% against 24.98% (2 MiB) | `make test`, `make bank_full` |
-| tracker, hash and search logic, share of standard-cell area excluding macros, 2 MiB build | at most 4% | 6.00% (cml_blp 315.3, cml_repl_search 544.8, four cml_bank_hash 71.8 each, of 19,116.2 um2) | `make synth` |
-| worst setup slack at 400 MHz, 2 MiB build | at least 0 | +513 ps | `make synth` |
+| tracker, hash and search logic, share of standard-cell area excluding macros, 2 MiB build | at most 4% | 4.17% (781.7 of 18,759.2 um2: cml_blp 315.3, cml_repl_search 245.2, four lane hashes 49.7 each, set hash 22.7) | `make synth` |
+| worst setup slack at 400 MHz, 2 MiB build | at least 0 | +524 ps, no failing path | `make synth` |
 | fill bandwidth, read misses with random IDs, memory latency 52 cycles | none stated | 23.3 bytes a cycle (9.3 GB/s) | `make test` (`miss_stream_bandwidth`) |
 | write-back throughput, eviction-heavy traffic | none stated | 5.5 GB/s | `make test` (`eviction_heavy`) |
 
@@ -117,6 +117,6 @@ and 10.8%.
 
 | test or item | reason |
 |---|---|
-| area share of the tracker, hash and search logic | 6.00% in `make synth` against the 4% target. `cml_blp` and the four lane hashes alone take 3.15%. |
+| area share of the tracker, hash and search logic | Missed after two attempts. The best figure is 4.17% in `make synth` against the 4% target (breakdown in the results table). The first attempt gave 6.00%. The second removed the search's own copy of the tracker, narrowed the lane hashes to the tag bits and simplified the tracker look-up. The 256-bit tracker in `cml_blp` alone is 1.7%. |
 | bank figure against the peer write rate | The +20% target is met at the peer write rate we chose, and missed at higher peer rates (see above). |
 | fill bandwidth below 12.8 GB/s | `miss_stream_bandwidth` reaches 9.3 GB/s with random IDs, where same-ID reads wait for each other as the ordering rules require. No target is stated for it. |
