@@ -7,10 +7,17 @@ reported only faults they could show with a failing case. Rows DR1 to DR14 are t
 each with the fix now in the design.
 
 Rows DR15 to DR17 came later, from working further cases through the refined plan on paper.
-No simulation was run for them.
+Their fixes held for the plan and are in the design as built. The tests in each row cover
+them.
 
-The last column names the test or run from the test plan that exercises the row. A row is
-closed only when that test passes.
+Rows DR18 to DR20 were found after the plan. DR18 is a rule that writing the protocol models
+decided (see the protocol models document, section Decisions the specification must state).
+DR19 is a deadlock that the unit testbench of the register block found in the first version of
+the maintenance sequencer. DR20 is a case of the bank-aware search that was accepted and stated
+in the interface specification when the search was built.
+
+The last column names the test or make target that covers the row. Tests are named as in the
+test list, and each is described in the test plan. A row is closed only when its test passes.
 
 .. list-table::
    :header-rows: 1
@@ -29,7 +36,7 @@ closed only when that test passes.
      - high
      - Every allocation queues a victim op (victim read or fence) and the fill beats of the
        reserved way wait until it retires.
-     - ``victim_fence_r_stall``, ``random_backpressure``, ``mshr_fill_order``
+     - ``victim_fence_r_stall``, ``random_backpressure``, ``cml_mshr_tb``
    * - DR2
      - An MSHR chooses WBQ entry E as its fill source while E waits for B. The B comes before
        the MSHR reads E, E is freed and reused, and the line is filled with another line's
@@ -37,7 +44,7 @@ closed only when that test passes.
      - high
      - The filling MSHR pins E, and E is freed only when its B has returned and the pin is
        clear.
-     - ``wbq_pin_b_race``, ``wbq_same_line_order``
+     - ``wbq_pin_b_race``, ``cml_wbq_tb``
    * - DR3
      - Line X sits in entry E, unsent. It is refilled from E, written and evicted again, and
        E's data is replaced in place. That races with E's AW and W and with forwards, so
@@ -45,7 +52,7 @@ closed only when that test passes.
      - high
      - No replacement in place. The second eviction takes a new entry, the older entry stops
        forwarding at once, and the new AW waits for the older B.
-     - ``evict_refill_reevict``, ``wbq_same_line_order``
+     - ``evict_refill_reevict``, ``cml_wbq_tb``
    * - DR4
      - Same-ID reads are held until the older read's decision, so an all-hit stream of one ID
        runs at one read per four cycles.
@@ -56,7 +63,7 @@ closed only when that test passes.
      - A WRAP read from beat 1 followed by an INCR read wants bank 0 twice in one cycle.
      - low
      - An op starts only when its first bank is free.
-     - ``wrap_incr_alternate``, ``data_bank_ports``
+     - ``wrap_incr_alternate``, ``cml_data_tb``
    * - DR6
      - Clean-all reports done while a line that was DIRTY at its start sits in a WBQ entry,
        evicted by traffic during the walk, with its AW stalled.
@@ -70,7 +77,7 @@ closed only when that test passes.
      - high
      - Poison travels on WUSER and RUSER, one bit per 64-bit word. Poisoned words read back
        as SLVERR.
-     - ``poison_roundtrip``
+     - ``poison_roundtrip``, ``fill_errors``, ``wb_single_bit_error``
    * - DR8
      - The slice is reset with W beats, R data or B responses outstanding on the master port,
        and stale beats and responses land in new transactions.
@@ -78,12 +85,13 @@ closed only when that test passes.
      - The AXI and APB peers reset with the slice, as AMBA requires for both ends of an
        interface, the specification says so, and the master port issues nothing until the
        initialization is done.
-     - ``reset_mid_traffic``, ``reset_during_init``, ``reset_first_access``
+     - ``reset_mid_traffic``, ``reset_during_init``, ``reset_first_access``,
+       ``no_accept_in_reset_init``, ``reset_apb_mid_access``, ``reset_hints_ignored``
    * - DR9
      - A timeout below 256 cycles gave a sweep interval of zero.
      - low
      - The register holds the interval per tracker bit, and 0 disables the sweep.
-     - ``blp_sweep``, ``apb_registers``
+     - ``sweep_register``, ``apb_registers``, ``sweep_clears``, ``cml_blp_tb``
    * - DR10
      - A read held for its ID blocks the AR queue head, so a read of another ID that would
        hit waits out a miss. With random IDs and about 17 misses pending, reads issue at about
@@ -91,7 +99,7 @@ closed only when that test passes.
      - high
      - A four-entry ID wait buffer takes ID-held reads off the queue head and keeps per-ID
        order.
-     - ``random_id_miss_mix``, ``id_wait_buffer_full``, ``req_in_holds``
+     - ``random_id_miss_mix``, ``id_wait_buffer_full``, ``cml_req_in_tb``
    * - DR11
      - Tracker, hash and eight search lanes were estimated at 9 to 10% of standard-cell area,
        against the 4% target.
@@ -99,7 +107,8 @@ closed only when that test passes.
      - Four lanes with a four-cycle beat for passes that need bank IDs, and the mask
        registers in ``cml_csr``. The estimate is still near 5%, so area is measured per
        hierarchy at the first synthesis.
-     - ``make synth`` area report, ``search_bank_spread``
+     - ``make synth`` area report. Missed: 4.17% at best after two attempts, listed as a
+       known issue.
    * - DR12
      - WBQ data in one single-port macro needs four accesses per eviction (two beat writes,
        two W reads) in a two-cycle pass.
@@ -121,14 +130,15 @@ closed only when that test passes.
      - medium
      - Lanes use raw tag bits in parallel with SECDED and skip ways with a nonzero syndrome.
        The long beat spreads the lanes over four cycles.
-     - ``make synth`` timing at 400 MHz, slow corner
+     - ``make synth`` timing at 400 MHz, slow corner. Met: worst slack +524 ps before
+       placement.
    * - DR15
      - A miss hits WBQ entry E in its lookup, and E's B arrives in that same cycle. E is freed
        and reused before the MSHR pins it at W, so the fill reads another line's data.
      - high
      - The lookup pins E in its own cycle, with priority over a B in that cycle, and hands
        the pin to the MSHR at W.
-     - ``wbq_pin_b_race``, ``wbq_same_line_order``
+     - ``wbq_pin_b_race``, ``cml_wbq_tb``
    * - DR16
      - The end of a set/way clean was not defined, so software could reset the slice while the
        cleaned line was still on its way to memory.
@@ -142,6 +152,27 @@ closed only when that test passes.
      - The B error is logged as uncorrectable with the line address and raises the interrupt
        if enabled. Clean-all and set/way operations waiting on that entry report failure.
      - ``wb_bresp_error``
-
-DR11 and DR14 depend on the bank-aware search, which is not built yet. Until it is, a
-synthesis run measures the design without the lanes.
+   * - DR18
+     - A read misses on A, and a write to A attaches to the MSHR before the fill. If the
+       attach leaves the reserved way CLEAN, the way holds data that memory lacks, and a later
+       eviction drops it without a write-back.
+     - high
+     - A write that attaches to an MSHR makes the reserved way DIRTY in its own pass, and a
+       partial-write miss allocates its way DIRTY. The way is reserved, so it cannot be a
+       victim before the write is merged.
+     - ``make model``, ``mshr_merge``
+   * - DR19
+     - Every outstanding maintenance step is answered with ``retry``. The first version of
+       the sequencer then offered nothing again, and ``BUSY`` stayed set for good.
+     - high
+     - Retried steps go to a retry queue and are offered ahead of new steps. A new step is
+       offered only while the retry queue has room for every step in flight.
+     - ``cml_csr_tb``
+   * - DR20
+     - The RRIP victim, or the way of a maintenance step, is DIRTY, lies in ways 0 to 3 and
+       has a corrected error in its tag entry. The T1 lanes hash the stored bits, so the
+       tracker test, the tracker set and the hint can use the bank of the uncorrected tag.
+     - low
+     - None. The hint steers only which line is evicted, so the error costs performance and
+       never data. The interface specification states it.
+     - ``ecc_tag_errors``

@@ -60,20 +60,23 @@ Units
        MSHR and WBQ lookups, allocation, B and data-op generation, array initialization.
        Contains ``cml_repl``.
    * - ``cml_repl``
-     - SRRIP update, the RRIP victim and, later, the bank-aware search lanes.
+     - SRRIP update and the RRIP victim. Contains ``cml_repl_search``, the bank-aware search
+       (four lanes, tracker look-up, candidate choice and last key).
    * - ``cml_mshr``
      - 32 miss trackers, line CAM and reserved-way mask, waiting lists, AR issue, fill beats
        from R or from the WBQ, completion streaming.
    * - ``cml_data``
-     - Data-op queue, two beat banks with SECDED per 64-bit word, fill beat writes,
-       read-modify-write, poisoning, victim reads to the WBQ, R output buffer.
+     - Data-op queue, two beat banks with SECDED per 64-bit word and a read latency of 3,
+       fill beat writes, read-modify-write, poisoning, victim reads to the WBQ, 6-beat R
+       output buffer.
    * - ``cml_wbq``
      - 16-entry write-back buffer, line CAM, pins, same-line ordering, AXI4 write master.
    * - ``cml_blp``
      - 256-bit bank tracker with its set, clear and sweep sources and the outgoing hint.
        ``cml_bank_hash`` is the XOR hash used for every bank ID.
    * - ``cml_csr``
-     - APB registers, maintenance sequencer, error log and interrupt.
+     - APB registers, error log and interrupt. Contains ``cml_csr_maint``, the maintenance
+       sequencer.
 
 Tag pipeline
 ------------
@@ -182,6 +185,25 @@ consecutive cycles, in burst order, so ops can start every cycle and beats leave
 An op starts only when its first bank is free, so a WRAP read from beat 1 after an INCR read
 costs one idle cycle.
 
+Each beat bank is a ``cml_sram_1p`` with ``READ_LATENCY`` 3, set through the ``RAM_LATENCY``
+parameter of ``cml_data``, which is 3 in both builds. The wrapper has three registers on the
+access:
+
+- an input stage, in which the address, enable and write enable are copied once per tile row,
+  so no flop drives more than one row of macros;
+- a one-hot row select, registered once per tile column;
+- an output register on the read data.
+
+Step *k* of an op is the *k*-th cycle after it leaves the queue head. A line op reads its
+first bank at step 0 and the other at step 1, and the first beat leaves its bank at step 3. A
+victim op or a fence retires at step 4. An idle read hit has its first R beat 5 cycles after
+the op is pushed.
+
+The first synthesis of the 2 MiB build had the banks at a read latency of 1 and failed timing
+with a worst slack of -4133.7 ps. The path was the fan-out of address and controls into the
+128 data macros of a bank. With the stages the worst slack is +524 ps before placement, at the
+slow corner.
+
 The data-op queue holds ``OPQ_DEPTH`` (8) ops in order. It takes every push without a ready:
 pipe op 0, pipe op 1 and then the MSHR op, all in one cycle if need be. The credits above keep
 it from overflowing.
@@ -213,8 +235,8 @@ Fill beats do not go through the queue. They take free bank cycles, with a guara
 starvation by ops. An op that enters the queue after a fill beat was accepted sees that beat.
 
 The R output comes from one in-order source, so bursts never interleave on the slave R
-channel. The output buffer is deep enough that back-to-back read hits keep R busy while RREADY
-stays high.
+channel. The output buffer holds 6 beats (``RAM_LATENCY`` + 3), which keeps R busy under
+back-to-back read hits while RREADY stays high.
 
 Miss handling
 -------------
@@ -282,7 +304,7 @@ exact rule.
 The search runs when the RRIP victim is CLEAN, or DIRTY with its bank marked. It looks for a
 valid, DIRTY, unreserved, non-MRU way with a clean tag entry and an unmarked bank, highest RRPV
 first, then a bank group key other than the last one this slice selected, then the lowest way.
-All of the search (lanes, tracker view, candidate choice and the last key) is in
+All of the search (lanes, tracker look-up, candidate choice and the last key) is in
 ``cml_repl_search`` under ``cml_repl``, so its area can be read from the hierarchy.
 
 Four lanes cover four ways per cycle: ways 0 to 3 at T1, 4 to 7 at T2, 8 to 11 at S3 and 12 to
@@ -290,16 +312,25 @@ Four lanes cover four ways per cycle: ways 0 to 3 at T1, 4 to 7 at T2, 8 to 11 a
 the lanes, and a long pass closes the next issue slot, so two passes never need them at once.
 Each lane does three things in one cycle:
 
-- hashes one way's line address with the eight masks (``cml_bank_hash``),
+- hashes one way's tag bits with the eight masks (``cml_bank_hash``) and adds the set hash,
 - selects that bank's tracker bit (256:1),
 - compares the bank group with the last key.
+
+The set bits are the same for every way of a pass, so one shared hash covers them and each
+lane hash covers only the tag bits. The bank of a way is the XOR of the two.
+
+Each lane reads ``i_tracker``, the registered tracker of ``cml_blp``, in its own cycle, so way
+*w* sees the tracker as registered at the end of cycle I + *w*/4 (integer division). The search
+keeps no copy of the tracker. The interface specification states what a model may predict
+from this.
 
 The T1 lanes hash the raw tag bits from the macro in parallel with SECDED, to keep T1 short.
 Later lanes take the corrected entries from the decision registers. A way with a nonzero
 syndrome is never a candidate, so a raw hash only matters for the RRIP victim or a maintenance
-way in ways 0 to 3, whose bank can then be wrong for the tracker test and the hint. Each lane
-hashes the whole line address, set bits included. Synthesis keeps every hierarchy, so a
-separate set hash would be a fifth hash instance with most of its inputs tied off.
+way in ways 0 to 3. When that way holds a corrected tag error, its bank for the tracker test,
+the tracker set and ``o_hint_bank`` is the hash of the stored bits. We accept this because it
+changes only the victim choice and the hint, never data, and the interface specification
+states it.
 
 We keep the per-pass state small:
 
@@ -310,10 +341,6 @@ We keep the per-pass state small:
    * - Register
      - Bits
      - Contents
-   * - ``tracker_r``
-     - 256
-     - Copy of ``i_tracker`` taken at the end of T1. The T1 lanes read the port and later
-       lanes read the copy, so the whole pass sees the tracker as registered at the end of I.
    * - ``eligible_r``
      - 16
      - Ways that are valid, DIRTY, error-free, unreserved and not MRU, from T1.
@@ -345,7 +372,8 @@ in that same cycle takes the W bank directly, so every search compares against t
 earlier passes.
 
 The longest real search path is in S4: decision register, 4:1 tag select, masked parity over
-the line address, 256:1 tracker select, score tree, move, victim select, row change decode.
+the tag bits and XOR with the set hash, 256:1 tracker select, score tree, move, victim select,
+row change decode.
 The T1 path is the same lane work starting from the macro output, without the decode. Because
 the T1 and S4 lanes share one set of gates, static timing also reports paths from the T1
 inputs (MSHR CAM, reserved ways, RRIP victim) through the move into the row change register.
@@ -366,10 +394,24 @@ Maintenance
 
 Maintenance steps are passes that share the pipeline with requests. Each step names one set
 and way. A DIRTY line is sent to the WBQ with ``OP_VICTIM`` and left CLEAN, or INVALID for
-clean and invalidate. A step that finds its way reserved returns ``retry`` and the sequencer
-issues it again. A set/way operation is one step. A clean-all is a walk over every set and way.
-When the step or walk has completed, the sequencer records ``o_occupied`` and reports the end
-only when every recorded entry has had its B.
+clean and invalidate. A set/way operation is one step. A clean-all is a walk over every set and
+way.
+
+The sequencer is ``cml_csr_maint``. It offers one step at a time and holds the offer until the
+pipeline accepts it.
+
+- Accepted steps wait in a four-entry step queue in issue order. Results come back in pass
+  order, so the queue head tells which set and way a result belongs to.
+- A step that finds its way reserved returns ``retry`` and moves to a four-entry retry queue.
+  Retried steps are offered again ahead of new ones.
+- A new step is offered only while the two queues together hold fewer than four steps. Any
+  accepted step can come back as a retry, and the retry queue must have room for all of them.
+- After the last step has its result, the sequencer waits one cycle, because the WBQ entry of
+  the last step shows in ``o_occupied`` one cycle after its W. It then records the occupied
+  entries and reports the end only when every recorded entry has had its B.
+
+``FAIL`` is kept per operation kind and cleared only by a GO of the same kind. It is set by a B
+error on an entry that the operation recorded or that one of its own steps filled.
 
 Budgets
 -------
@@ -391,17 +433,14 @@ Read-hit latency, idle slice:
      - Candidate registered, pass issued at the next even cycle (I)
    * - 3 to 5
      - T1 (hit known), T2, W (data op pushed)
-   * - 6
-     - Op picked from the queue
-   * - 7
-     - Bank 0 read
-   * - 8
-     - Correction
-   * - 9 to 10
-     - First R beat valid
+   * - 6 to 9
+     - Op leaves the queue head, bank 0 read through the input stage, macro and output
+       register
+   * - 10 to 11
+     - Correction, first R beat valid (5 cycles after the push)
 
-The budget is 10 cycles against the 14-cycle target, which leaves room for a register slice
-on the R path.
+The budget is 11 cycles against the 14-cycle target. ``rd_hit_latency`` measures 11 cycles in
+both builds.
 
 R-channel busy: one pass per two cycles and two beats per read give a ceiling of 100%. A WRAP
 read from beat 1 after a read that ended in bank 1 costs one cycle. The 90% target leaves
@@ -420,13 +459,19 @@ cycles.
 WBQ data: an eviction writes two beats and sends two beats. With the data in two beat banks
 each bank sees one write and one read per eviction, which fits in a two-cycle pass.
 
-Area: the tracker (256 flops with seven sources), four lanes (about 23 masked tag bits to 8
-parity bits, a 256:1 bit select and a key compare each) and the hash are counted against the
-4% target. The mask registers are counted in ``cml_csr``. Our estimate is close to the limit,
-so the figure comes from the per-hierarchy area report of the full-build synthesis.
+Area: the tracker in ``cml_blp`` (256 flops with seven sources) and all of
+``cml_repl_search`` (four lane hashes over the tag bits, the set hash, the tracker look-ups,
+the candidate choice and the last key) are counted against the 4% target. The mask registers
+are counted in ``cml_csr``. ``make synth`` measures 4.17%, so the target is missed. The first
+synthesis gave 6.00%. The second attempt removed the search's own copy of the tracker,
+narrowed the lane hashes to the tag bits and simplified the tracker look-up. The tracker alone
+is 1.7%. The miss is listed with the known issues.
 
 Clock: 2.5 ns. The deepest planned paths are a lane (raw tag bits, masked parity, 256:1
-select, key compare) and the 32-entry MSHR CAM with the reserved-way mask, both at T1.
+select, key compare) and the 32-entry MSHR CAM with the reserved-way mask, both at T1. The
+first synthesis found a deeper path in the data array, which the registered macro access
+removed (see Data array and the data-op queue). With it, ``make synth`` reports a worst
+slack of +524 ps before placement, at the slow corner.
 
 Unit interfaces
 ---------------

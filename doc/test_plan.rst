@@ -56,10 +56,17 @@ with ``+seed=<n>``. Most tests run on the layout build (256 sets), where initial
        bits in one word or entry for an uncorrectable one).
 
 Every test runs with assertions on, from random initial state (``--x-initial unique
---x-assign unique`` and ``+verilator+rand+reset+2``), on fixed seeds. A test ends with a
-flush by clean-all, after which the model compares memory with its own copy. Until clean-all
-is built, a test reads back every line it wrote instead. A test passes only when every check
-has run and none failed.
+--x-assign unique`` and ``+verilator+rand+reset+2``), on fixed seeds. A test ends by reading
+back every line it wrote. Most tests then flush by clean-all, after which the model compares
+memory with its own copy. A test passes only when every check has run and none failed.
+
+The bank testbench (``cml_bank_tb``) is a second top level for the bank-aware search. Sixteen
+requesters drive the slave port. A DDR5 controller model on the master port keeps one write
+queue per channel with the sizes and costs above and sends the controller clears, and fifteen
+peer slices write into the same queues and announce their banks on the peer inputs. The
+testbench measures the bank figure of the requirements, and in directed cases, where requests
+go one at a time, it predicts every victim from the specification's rules. Every test ends by
+reading back the lines it wrote.
 
 Top-level tests
 ---------------
@@ -92,6 +99,20 @@ Reset and initialization
        ignored in reset, no stale beat or response appears afterwards, and the first access
        after initialization sees an empty cache and an empty tracker.
      - DR8
+   * - ``no_accept_in_reset_init``
+     - A read, a write and an APB read of ``ID`` offered while reset is asserted: none is
+       accepted in reset, and each is accepted within ``SETS`` + 8 cycles of the release.
+     - DR8
+   * - ``reset_apb_mid_access``
+     - Reset in one of the three APB phases of a write, for nine registers in turn, with the
+       registers away from their reset values and an error logged: every register reads its
+       reset value afterwards, and the last round accesses in the first cycle after
+       initialization.
+     - DR8
+   * - ``reset_hints_ignored``
+     - Peer hints driven during reset leave every bank unmarked, and peer hints in the first
+       cycles after reset are taken, seen through the victim of a probe set.
+     - DR8
 
 Requests and ordering
 ~~~~~~~~~~~~~~~~~~~~~
@@ -103,6 +124,10 @@ Requests and ordering
    * - Test
      - Checks
      - Rows
+   * - ``smoke``
+     - A short sequence of hits, misses, full and partial writes over two sets, with the
+       completion bound checked.
+     -
    * - ``burst_shapes``
      - Every supported read and write shape (INCR with AxLEN 0 at either beat, INCR AxLEN 1,
        WRAP from either beat, unaligned INCR starts), beat order, RLAST, strobe merging,
@@ -172,8 +197,8 @@ Performance
      - Sixteen requesters, write-heavy mix, footprint four times the slice, run with
        ``SEARCH_DIS`` 0 and 1: mean distinct banks holding writes when the controller model
        starts a drain, and hit rate. Target: at least 20% more banks, hit rate within one
-       percentage point. Expected to fail until the search is built.
-     - DR11
+       percentage point. The bank testbench measures the same figure in ``bank_spread``.
+     -
 
 Misses, trackers and the write-back buffer
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -187,8 +212,9 @@ Misses, trackers and the write-back buffer
      - Rows
    * - ``mshr_merge``
      - Reads and writes to a line with an MSHR: served after the fill in arrival order,
-       writes answered before the fill, one AR only.
-     -
+       writes answered before the fill, one AR only, and the attached writes in memory after
+       the flush.
+     - DR18
    * - ``merge_full``
      - A sixth request to a line with five waiting: held, then served as a hit.
      -
@@ -239,9 +265,8 @@ Misses, trackers and the write-back buffer
      -
    * - ``search_victim_rule``
      - Victims under the search, including a set where every DIRTY way maps to a marked bank,
-       MRU exclusion and the bank-group preference. Expected to fail until the search is
-       built.
-     - DR11, DR14
+       MRU exclusion and the bank-group preference.
+     -
 
 Bank hints
 ~~~~~~~~~~
@@ -270,10 +295,23 @@ Maintenance and registers
    * - Test
      - Checks
      - Rows
+   * - ``apb_basic``
+     - Reset values, unmapped offsets with PSLVERR and a first access with no wait state after
+       initialization.
+     -
    * - ``apb_registers``
      - Reset value, access type and width of every field, unmapped offsets with PSLVERR,
        writes to read-only registers, PREADY low during initialization, ``INTERVAL`` 0 and
        nonzero accepted.
+     - DR9
+   * - ``irq_status_enable``
+     - Every ``IRQ_STATUS`` bit set by its event with the interrupt disabled, each enable bit
+       gating its own status bit, write-1-clear bit by bit, ``o_irq`` following enabled status
+       only, the error log holding the first event, counter saturation and clearing.
+     -
+   * - ``sweep_register``
+     - ``SWEEP`` 0 keeps a marked bank marked, a nonzero interval clears it once the sweep
+       pointer reaches it, and small intervals clear it within 256 x ``SWEEP`` cycles.
      - DR9
    * - ``setway_ops``
      - Clean and clean-and-invalidate on INVALID, CLEAN, DIRTY and reserved ways, GO while
@@ -282,9 +320,13 @@ Maintenance and registers
    * - ``setway_busy_until_b``
      - Set/way clean of a DIRTY line with B delayed and other entries occupied: ``BUSY`` stays
        high until every entry occupied at the end of the step has its B, and memory holds the
-       line when ``BUSY`` reads 0. Expected to fail until the registers and maintenance are
-       built.
+       line when ``BUSY`` reads 0.
      - DR16
+   * - ``setway_clean_reserved``
+     - Set/way clean and clean-and-invalidate of a way reserved by a partial-write miss and by a
+       read miss: ``BUSY`` holds until the fill, memory holds the merged line at the end, and
+       a freshly filled CLEAN line is not written back.
+     -
    * - ``clean_all_basic``
      - Clean-all over a cache with DIRTY lines and no traffic: memory matches the model at
        ``DONE``, ``CLEANALL_DONE`` interrupt, duration within the bound.
@@ -313,21 +355,30 @@ Errors
      - Checks
      - Rows
    * - ``ecc_tag_errors``
-     - Single-bit tag errors are corrected, written back and logged once. Double-bit tag
-       errors make the way INVALID and are logged. Log fields, counters, overflow.
-     -
+     - Single-bit tag errors in tag, check and state bits are corrected, written back and
+       logged once. Double-bit tag errors make the way INVALID, drop a DIRTY line without
+       write-back and are logged. One event per pass, log fields, counters, overflow, the same
+       under set/way steps, and the hint bank of a DIRTY victim with a corrected tag error.
+     - DR20
    * - ``ecc_data_errors``
-     - Data CE corrected on R and logged. Data UE gives SLVERR on that beat only. Partial write
-       over a UE word stores it poisoned, a full-word write clears it.
+     - Data CE corrected on R and under a read-modify-write, and logged. Data UE gives SLVERR
+       on that beat only. Partial write over a UE word stores it poisoned, a full-word write
+       clears it.
      -
    * - ``poison_roundtrip``
      - UE word in a DIRTY line, evicted with its WUSER bit, read again: SLVERR. Fills with
        RUSER poison and with error responses: the right words poisoned.
      - DR7
    * - ``wb_single_bit_error``
-     - Single-bit error in victim data: corrected on W and on a forward, ``ERR_WB_CE``
-       logged.
-     -
+     - Single-bit and double-bit errors in victim data, in the data array and in a held WBQ
+       entry: corrected on W and on a forward, or sent with WUSER and read back as SLVERR, with
+       ``ERR_WB_CE`` or ``ERR_WB_UE`` logged.
+     - DR7
+   * - ``fill_errors``
+     - Fill response errors and RUSER poison with reads and partial and full-word writes
+       waiting: SLVERR on the affected beats only, ``ERR_FILL_RESP`` or ``ERR_FILL_POISON``
+       logged, UE counts and status. A beat with both gives one event.
+     - DR7
 
 Random
 ~~~~~~
@@ -355,6 +406,47 @@ Random
      - As ``random_mix`` with set/way operations and clean-alls at random times.
      - DR6
 
+Bank testbench tests
+--------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 54 20
+
+   * - Test
+     - Checks and measures
+     - Rows
+   * - ``bank_spread``
+     - Sixteen requesters, write-heavy mix, footprint four times the slice, one run with the
+       search on and one with it off: mean distinct banks holding writes at a drain start and
+       hit rate, with the targets of ``search_bank_spread``. The 2 MiB run is in ``make
+       bank_full``.
+     -
+   * - ``hint_peer_clear_same_cycle``
+     - A peer set and a controller clear of one bank one cycle apart and in the same cycle, on
+       every channel and both peer inputs, and an own selection: the predicted victim in each
+       case.
+     -
+   * - ``hint_all_ports_every_cycle``
+     - Every peer and controller input active in nearly every cycle under traffic: data
+       read back intact.
+     -
+   * - ``search_toggle_mid_traffic``
+     - ``SEARCH_DIS`` written at random times under traffic: register value and data.
+     -
+   * - ``mask_change_mid_traffic``
+     - Hash masks rewritten at random times under traffic: register values and data.
+     -
+   * - ``sweep_clears``
+     - A marked bank swept at ``SWEEP`` 4, a bank set in every cycle staying marked against
+       the sweep, and ``SWEEP`` 0 keeping a bank marked, each seen through the victim.
+     - DR9
+   * - ``dirty_ways_all_marked``
+     - Every DIRTY way of a set in a marked bank with a DIRTY and with a CLEAN RRIP victim,
+       and one unmarked DIRTY way left as the only candidate: the predicted victim, write-back
+       and hint.
+     -
+
 Unit tests
 ----------
 
@@ -369,41 +461,85 @@ Unit testbenches sit in ``dv/unit`` as ``<unit>_tb``. Each one is self-checking,
    * - Test
      - Checks
      - Rows
-   * - ``secded_exhaustive``
+   * - ``cml_secded_tb``
      - Encode and decode for 64-bit words and both tag widths: every single-bit error
        corrected, every double-bit error flagged, ``POISON_FLIP`` decodes as uncorrectable.
      -
-   * - ``fifo_random``
-     - ``cml_fifo`` and ``cml_skid`` against a queue model under random push, pop and ready.
+   * - ``cml_fifo_tb``
+     - ``cml_fifo`` at depths 1, 3, 4 and 8 against a queue model under random push and pop.
      -
-   * - ``bank_hash_vectors``
-     - ``cml_bank_hash`` against a parity model for random addresses and masks, and the
-       reset masks.
+   * - ``cml_sram_tb``
+     - ``cml_sram_1p`` with its macro tiling (behavioural macro models) against a reference
+       memory: the array shapes of both builds at the latency they use, and the data bank
+       shapes at read latencies 1, 2 and 3.
      -
-   * - ``blp_set_clear_same_cycle``
-     - Every combination of own, peer and controller sources on one bank in one cycle, and
-       on different banks.
-     -
-   * - ``blp_sweep``
-     - Sweep timing and order for several intervals, 0 disables it, interval written during
-       a sweep.
+   * - ``cml_blp_tb``
+     - Bank tracker against a cycle model: own, peer and controller sources on one bank in
+       one cycle and on different banks, sweep timing and order, an interval lowered during
+       a sweep, and the outgoing hint.
      - DR9
-   * - ``wbq_same_line_order``
-     - Second allocation of a line: older entry stops forwarding, new AW waits for the older
-       B, pin against B in one cycle.
-     - DR2, DR3, DR15
-   * - ``mshr_fill_order``
-     - Interleaved fills, victim-op gating, WBQ forwards, completion streaming with busy
-       passes and queue credits.
-     - DR1
-   * - ``data_bank_ports``
-     - Op sequences with fills: one access per bank per cycle, burst order, RMW hold,
-       poison rules.
-     - DR5
-   * - ``req_in_holds``
+   * - ``cml_req_in_tb``
      - Every hold and credit rule, ID wait buffer order and fullness, unsupported request
        classification, WDB merging with W before AW.
      - DR10
+   * - ``cml_tag_pipe_tb``
+     - Tag pipeline against a model of the set rows: hit and miss decision, SRRIP victims,
+       injected tag errors, and the bank-aware search with each of its rules left out once
+       in the model to show that it decided a pass.
+     -
+   * - ``cml_mshr_tb``
+     - Interleaved fills, victim-op gating, WBQ forwards, completion streaming with busy
+       passes and queue credits, fill errors.
+     - DR1
+   * - ``cml_data_tb``
+     - Op sequences with fills against a line model with its own SECDED code: one access per
+       bank per cycle, burst order, read-modify-write hold, victim beats and retire, poison
+       rules, R backpressure.
+     - DR5
+   * - ``cml_wbq_tb``
+     - Second allocation of a line: older entry stops forwarding, new AW waits for the older
+       B, pin against B in one cycle, forward data, W correction and poison, B errors.
+     - DR2, DR3, DR15
+   * - ``cml_csr_tb``
+     - Registers against a cycle model, with a model of the passes and the WBQ: maintenance
+       steps, retries including every step answered with ``retry``, the end of an operation
+       after its recorded B responses, ``FAIL`` per operation kind, error log, counters and
+       interrupt.
+     - DR19
+
+Planned tests
+-------------
+
+The protocol models turned each removed rule into a stimulus (see the protocol models
+document, section Results). The other stimuli are covered by tests above. These five are
+planned as top-level tests and are not yet written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 54 20
+
+   * - Test
+     - Checks
+     - Rows
+   * - ``setway_clean_reevict_order``
+     - Set/way clean of DIRTY A with AWREADY low, a write to A, A evicted again by a miss,
+       and memory ready to return the second B first: the write-backs reach memory in
+       eviction order.
+     - DR3
+   * - ``same_id_hit_behind_miss``
+     - One ID reads A, which misses, and then B, which hits: R in order within the ID.
+     -
+   * - ``write_attach_then_evict``
+     - A read miss on A, a full write to A before the fill, and A then evicted: the
+       write-back carries the write.
+     - DR18
+   * - ``back_to_back_same_line_miss``
+     - Two IDs read A in consecutive issue slots: one MSHR and one AR.
+     -
+   * - ``long_pass_slot``
+     - A miss with a DIRTY victim, then a request to another set in the next issue slot:
+       the second pass waits for the slot after, and no two passes reach W in one cycle.
+     -
 
 Cover points
 ------------
@@ -472,10 +608,36 @@ test suite.
    * - ``cp_reset_mid_r``, ``cp_reset_mid_w``, ``cp_reset_in_init``
      - Reset with R or W in flight, reset during initialization
 
-Coverage and other runs
------------------------
+Flows
+-----
 
-- Line and branch coverage of the RTL must reach 90%, and every exclusion carries a reason.
-- ``make synth`` reports area per hierarchy for the 4% target and timing at 400 MHz at the
-  slow corner (DR11, DR14).
-- Formal proofs and mutants are not part of this plan yet.
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Target
+     - Checks
+   * - ``make lint``
+     - Verilator ``-Wall`` and slang on each shipped build. Every waiver has a reason.
+   * - ``make test``
+     - Every line of the test list (unit, top and bank kinds) on its fixed seed, with
+       assertions on. The bank figure of the 2 MiB build runs only in ``make bank_full``.
+   * - ``make elab``
+     - Yosys reads each build and finds no unintended latch, combinational loop, undriven or
+       multiply driven net.
+   * - ``make coverage``
+     - ``scripts/coverage.py`` runs the test list with Verilator line and branch coverage.
+       Lines and branches of the RTL must reach 90%. Exclusions are in
+       ``dv/coverage/exclusions.txt``, each with its reason. The cover points of this plan
+       are in ``dv/coverage/cml_cover_points.sv``, and each must be hit.
+   * - ``make mutants``
+     - One-line RTL faults from the mutant table in ``dv/mutants/table.tsv``, each applied to
+       a copy of the RTL and run against the test named in its row.
+   * - ``make formal``
+     - SymbiYosys proofs in ``dv/formal``.
+   * - ``make model``
+     - The two Murphi protocol models with Rumur, outside CI (see the protocol models
+       document).
+   * - ``make synth``
+     - The 2 MiB build: area per hierarchy for the 4% target and worst setup slack at
+       400 MHz, slow corner, before placement (DR11, DR14).

@@ -15,7 +15,7 @@ import run_tests as runner  # noqa: E402  build commands, test list and known is
 
 COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
 COVER_POINTS = "dv/coverage/cml_cover_points.sv"
-TARGET = 90.0  # line and branch target of the test plan, Coverage and other runs
+TARGET = 90.0  # line and branch target of the test plan, Flows
 
 # Verilator 5.052 writes three kinds of points. A v_line point is one statement block, and a
 # case item is recorded only as such a block. A v_branch point is one arm of an if/else or of
