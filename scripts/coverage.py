@@ -54,6 +54,8 @@ def select_tests(tests, known):
     for test in tests:
         if test.name in known or f"{test.build}/{test.name}" in known:
             skipped.append((test.label, "known issue in the README"))
+        elif test.kind == "bank-full":
+            skipped.append((test.label, "the same test runs on the 256 KiB build"))
         elif test.kind == "top" and test.build == "full":
             if (test.name, test.seed) in layout:
                 skipped.append((test.label, "runs on the 256 KiB build with the same seed"))

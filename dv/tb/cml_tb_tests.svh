@@ -2074,6 +2074,36 @@ class cml_tb_runner;
     final_check(1);
   endtask
 
+  // Write-back buffer full: with AW stalled, every entry holds a write-back and the next
+  // request must wait for an entry instead of issuing.
+  task test_wbq_full_credit_hold();
+    int unsigned set;
+    int finished;
+    cml_axi_txn group[$];
+    cml_axi_txn t;
+    model.seq_mode = 0;
+    quiet_knobs();
+    set = set_at(2);
+    for (int k = 0; k < WAYS; k++) do_write_full(line_at(set, k));
+    drain();
+    u_mem.aw_stall = 1;
+    for (int k = WAYS; k < WAYS + 20; k++) begin
+      t = write_txn(line_at(set, k), 0, 1, BURST_INCR, rand_id(), STRB_FULL);
+      issue(t);
+      group.push_back(t);
+    end
+    repeat (2000) @(posedge clk);
+    finished = 0;
+    foreach (group[i]) if (group[i].done) finished++;
+    if (finished > int'(WBQ_ENTRIES)) begin
+      tb_fail($sformatf("%0d evicting writes finished with AW stalled and %0d write-back entries",
+                        finished, WBQ_ENTRIES));
+    end
+    u_mem.aw_stall = 0;
+    wait_all(group);
+    final_check(1);
+  endtask
+
   task do_write_full(input line_addr_t line);
     cml_axi_txn t;
     t = write_txn(line, 0, 1, BURST_INCR, rand_id(), STRB_FULL);
@@ -3411,6 +3441,7 @@ class cml_tb_runner;
       "setway_busy_until_b": test_setway_busy_until_b();
       "clean_all_basic": test_clean_all_basic();
       "clean_all_aw_stall": test_clean_all_aw_stall();
+      "wbq_full_credit_hold": test_wbq_full_credit_hold();
       "clean_all_misses_in_flight": test_clean_all_misses_in_flight();
       "wb_bresp_error": test_wb_bresp_error();
       "random_maintenance": test_random_maintenance();

@@ -100,9 +100,9 @@ placement, at the slow corner, with no wire load.
 |---|---|---|---|
 | first read-hit beat after the AR handshake, idle | at most 14 cycles | 11 cycles (both builds) | `make test` (`rd_hit_latency`) |
 | R-channel busy, all-hit random reads, no backpressure | at least 90% | 99.6% | `make test` (`rd_hit_stream_busy`) |
-| distinct banks holding writes when a controller queue starts a drain, search on against off, 16 requesters, write-heavy, footprint four times the slice | at least 20% more | 36.15 against 29.93, +20.8% | `make test` (`bank_spread`, 256 KiB build) |
-| same, 2 MiB build | at least 20% more | 36.27 against 29.93, +21.2% | `make bank_full` |
-| hit rate, search on against off (reads and partial writes) | within 1 point | 25.12% against 24.92% (256 KiB), 25.06% against 24.98% (2 MiB) | `make test`, `make bank_full` |
+| distinct banks holding writes when a controller queue starts a drain, search on against off, 16 requesters, write-heavy, footprint four times the slice | at least 20% more | 36.33 against 29.89, +21.5% | `make test` (`bank_spread`, 256 KiB build) |
+| same, 2 MiB build | at least 20% more | 36.24 against 29.89, +21.2% | `make bank_full` |
+| hit rate, search on against off (reads and partial writes) | within 1 point | 25.07% against 24.98% (256 KiB), 25.04% against 24.92% (2 MiB) | `make test`, `make bank_full` |
 | tracker, hash and search logic, share of standard-cell area excluding macros, 2 MiB build | at most 4% | 4.17% (781.7 of 18,759.2 um2: cml_blp 315.3, cml_repl_search 245.2, four lane hashes 49.7 each, set hash 22.7) | `make synth` |
 | worst setup slack at 400 MHz, 2 MiB build | at least 0 | +524 ps, no failing path | `make synth` |
 | fill bandwidth, read misses with random IDs, memory latency 52 cycles | none stated | 23.3 bytes a cycle (9.3 GB/s) | `make test` (`miss_stream_bandwidth`) |
@@ -111,7 +111,7 @@ placement, at the slow corner, with no wire load.
 The bank figure depends on the write rate of the fifteen peer hint generators, which the
 requirements do not give. We set 40 write-backs per peer every 10,000 cycles before the first
 measurement. With no peers the gain was 30.5%, and with 100 and 200 write-backs it fell to 15.4%
-and 10.8%.
+and 10.8% (measured on the first version of the search, before the area changes).
 
 ## Known issues
 
