@@ -36,6 +36,11 @@ elab:
 	done; \
 	exit $$failed
 
+# MUTANTS
+# Each row of the mutant table is applied to its own copy of rtl/ and run against its test.
+mutants:
+	python3 scripts/mutants_run.py --jobs $(JOBS) --build $(BUILD)/mutants
+
 # BANK PARALLELISM FIGURE OF THE 2 MIB BUILD
 # The 2 MiB run takes about two minutes, so it stays out of the per-landing test target.
 bank_full:

@@ -7,7 +7,6 @@ import sys
 
 TABLE = "dv/mutants/table.tsv"
 COLUMNS = ["id", "unit", "file", "line", "class", "operator", "old", "new", "test", "waiver"]
-PER_CLASS = 15
 
 # Unit of each RTL file and the test named for its faults: the unit's own testbench where it
 # has one, else the top-level test that exercises the file.
@@ -205,6 +204,8 @@ def shuffled(items, seed):
 def main():
     parser = argparse.ArgumentParser(description="Draw one-line RTL faults into the mutant table.")
     parser.add_argument("--add", action="store_true", help="append a further draw to the table")
+    parser.add_argument("--control", type=int, default=15, help="control lines to draw")
+    parser.add_argument("--data", type=int, default=15, help="data lines to draw")
     options = parser.parse_args()
 
     rows, header, draw = [], [], 1
@@ -218,7 +219,7 @@ def main():
                     draw += line.startswith("# draw ")
                 elif line.strip() and not line.startswith("id\t"):
                     rows.append(line.rstrip("\n").split("\t"))
-    taken = {(row[2], row[3]) for row in rows}
+    taken = {(row[2], row[3]) for row in rows} | {(row[2], row[6]) for row in rows}
     seed = f"canmore-llc mutants draw {draw}"
 
     pool = {"control": [], "data": []}
@@ -227,20 +228,20 @@ def main():
         for number, old, kind, operator, new in candidates(path):
             if "\t" in old:
                 sys.exit(f"{path}:{number} holds a tab")
-            if (path, str(number)) not in taken:
+            if (path, str(number)) not in taken and (path, old) not in taken:
                 pool[kind].append("\t".join([unit, path, str(number), kind, operator, old, new,
                                              test]))
 
     # At most two lines of a class per unit per draw, so the faults spread over the units
     drawn = []
     for kind in ("control", "data"):
-        per_unit = {}
+        wanted, per_unit = getattr(options, kind), {}
         for item in shuffled(sorted(pool[kind]), f"{seed} {kind}"):
             unit = item.split("\t")[0]
-            if per_unit.get(unit, 0) < 2 and sum(per_unit.values()) < PER_CLASS:
+            if per_unit.get(unit, 0) < 2 and sum(per_unit.values()) < wanted:
                 per_unit[unit] = per_unit.get(unit, 0) + 1
                 drawn.append(item)
-        if sum(per_unit.values()) < PER_CLASS:
+        if sum(per_unit.values()) < wanted:
             sys.exit(f"only {sum(per_unit.values())} {kind} lines could be drawn")
 
     next_id = 1 + max((int(row[0][1:]) for row in rows), default=0)

@@ -101,7 +101,8 @@ def build_and_run(root, test, timeout):
 
     # A kill is a verdict of the testbench or an assertion, not a crash
     if "FAIL " in output or "Assertion failed" in output:
-        return "killed", test.reason, built, test.seconds
+        fired = [line.strip() for line in output.splitlines() if "Assertion failed" in line]
+        return "killed", fired[0] if fired else test.reason, built, test.seconds
     return "no-kill", f"no verdict ({test.reason})", built, test.seconds
 
 
