@@ -507,12 +507,12 @@ Unit testbenches sit in ``dv/unit`` as ``<unit>_tb``. Each one is self-checking,
        interrupt.
      - DR19
 
-Planned tests
--------------
+Tests from the protocol models
+------------------------------
 
 The protocol models turned each removed rule into a stimulus (see the protocol models
-document, section Results). The other stimuli are covered by tests above. These five are
-planned as top-level tests and are not yet written.
+document, section Results). The other stimuli are covered by tests above, and these five are
+top-level tests of their own.
 
 .. list-table::
    :header-rows: 1

@@ -2096,8 +2096,11 @@ class cml_tb_runner;
     finished = 0;
     foreach (group[i]) if (group[i].done) finished++;
     if (finished > int'(WBQ_ENTRIES)) begin
-      tb_fail($sformatf("%0d evicting writes finished with AW stalled and %0d write-back entries",
-                        finished, WBQ_ENTRIES));
+      tb_fail($sformatf(
+              "%0d evicting writes finished with AW stalled and %0d write-back entries",
+              finished,
+              WBQ_ENTRIES
+              ));
     end
     u_mem.aw_stall = 0;
     wait_all(group);
@@ -3397,6 +3400,242 @@ class cml_tb_runner;
     model.check_memory(d, u_mem.peek_data(d), u_mem.peek_poison(d));
   endtask
 
+  // Set/way clean of DIRTY A while AWREADY is low, then A written and evicted again. The first
+  // B is held, so a second AW for A before it would reach memory ahead of its own answer.
+  task test_setway_clean_reevict_order();
+    int unsigned set;
+    line_addr_t a;
+    int k;
+    int aw_base;
+    longint limit;
+    predictable();
+    u_mem.b_latency = 0;
+    u_mem.b_jitter = 0;
+    u_mem.b_any_order = 1;
+    for (int round = 0; round < 3; round++) begin
+      set = set_at(round + 3);
+      a   = line_at(set, 0);
+      seq(write_txn(a, 0, 1, BURST_INCR, rand_id(), STRB_FULL));
+      fill_set(set, 1, 15);
+
+      // Clean A with AWREADY low
+      u_mem.aw_stall = 1;
+      setway_start(set, model.find_way(set, a), 0);
+      repeat (40) @(posedge clk);
+
+      // Write A and evict it again
+      seq(write_txn(a, 0, 1, BURST_INCR, rand_id(), (round == 1) ? STRB_RANDOM : STRB_FULL));
+      k = 16;
+      while (model.find_way(
+          set, a
+      ) >= 0) begin
+        seq(read_txn(line_at(set, k), 0, 1, BURST_INCR, rand_id()));
+        k++;
+        if (k > 80) tb_fail("test setup: A was not evicted a second time");
+      end
+      if (u_mem.aw_count != 0 && round == 0) tb_fail("write-back passed a stalled AW channel");
+
+      // Release AW with the first B held
+      aw_base = u_mem.aw_count;
+      u_mem.b_hold[a] = 1;
+      u_mem.aw_stall = 0;
+      limit = cycle_count + 2000;
+      while (model.lines[a].wb_last == 0 || u_mem.aw_count == aw_base) begin
+        @(posedge clk);
+        if (cycle_count > limit) tb_fail("first write-back of A never reached memory");
+      end
+      repeat (200) @(posedge clk);
+      if (u_mem.aw_count != aw_base + 1) begin
+        tb_fail(
+            $sformatf(
+            "%0d AWs for A while the first write-back waited for its B", u_mem.aw_count - aw_base));
+      end
+      u_mem.b_hold.delete();
+      setway_wait(set, model.find_way(set, a));
+      drain();
+      if (u_mem.aw_count != aw_base + 2) begin
+        tb_fail($sformatf("%0d write-backs of A, expected 2", u_mem.aw_count - aw_base));
+      end
+      if (model.lines[a].wb_last != model.lines[a].ver.size() - 1) begin
+        tb_fail("newest version of A is not the last one written back");
+      end
+      model.check_memory(a, u_mem.peek_data(a), u_mem.peek_poison(a));
+    end
+    final_check(1);
+  endtask
+
+  task test_same_id_hit_behind_miss();
+    int unsigned set;
+    line_addr_t a;
+    line_addr_t b;
+    cml_axi_txn miss;
+    cml_axi_txn hit;
+    axi_id_t id;
+    int latency[3] = '{0, 24, 150};
+    predictable();
+    quiet_knobs();
+    for (int round = 0; round < 6; round++) begin
+      u_mem.rd_latency = latency[round%3];
+      set = set_at(10 + round);
+      a = line_at(set, 1);
+      b = (round < 3) ? line_at(set, 0) : line_at(set_at(30 + round), 0);
+      seq(read_txn(b, 0, 1, BURST_INCR, rand_id()));
+      id   = rand_id();
+
+      // Miss on A, then a hit on B with the same ID
+      miss = read_txn(a, 0, 1, BURST_INCR, id);
+      hit  = read_txn(b, round % 2, 1, (round % 2 == 1) ? BURST_WRAP : BURST_INCR, id);
+      issue_predicted(miss);
+      issue_predicted(hit);
+      wait_txn(miss);
+      wait_txn(hit);
+      if (hit.t_first <= miss.t_last) begin
+        tb_fail($sformatf(
+                "ID %02h: hit on B returned data at %0d, before the miss on A ended at %0d",
+                id,
+                hit.t_first,
+                miss.t_last
+                ));
+      end
+      settle();
+    end
+    u_mem.rd_latency = 20;
+    final_check(1);
+  endtask
+
+  task test_write_attach_then_evict();
+    int unsigned set;
+    line_addr_t a;
+    cml_axi_txn miss_read;
+    cml_axi_txn full_write;
+    int ar_base;
+    int k;
+    predictable();
+    quiet_knobs();
+    for (int round = 0; round < 4; round++) begin
+      set = set_at(20 + round);
+      a   = line_at(set, 0);
+      fill_set(set, 1, 15);
+
+      // Full write to A while its fill is out
+      u_mem.rd_latency = 200;
+      ar_base = u_mem.ar_log.size();
+      miss_read = read_txn(a, 0, 1, BURST_INCR, rand_id());
+      full_write = write_txn(a, 0, 1, BURST_INCR, rand_id(), STRB_FULL);
+      issue_predicted(miss_read);
+      repeat (4 * round) @(posedge clk);
+      issue_predicted(full_write);
+      wait_txn(miss_read);
+      wait_txn(full_write);
+      if (full_write.t_offer >= u_mem.ar_log[ar_base].t_done) begin
+        tb_fail("test setup: the write to A was offered after the fill");
+      end
+      settle();
+      if (count_ars(ar_base, a) != 1) tb_fail($sformatf("%0d ARs for A", count_ars(ar_base, a)));
+      u_mem.rd_latency = 20;
+
+      // Evict A
+      k = 16;
+      while (model.find_way(
+          set, a
+      ) >= 0) begin
+        seq(read_txn(line_at(set, k), 0, 1, BURST_INCR, rand_id()));
+        k++;
+        if (k > 80) tb_fail("test setup: A was not evicted");
+      end
+      drain();
+      if (model.lines[a].wb_last != model.lines[a].ver.size() - 1) begin
+        tb_fail("full_write-back of A does not carry the full_write");
+      end
+      model.check_memory(a, u_mem.peek_data(a), u_mem.peek_poison(a));
+    end
+    final_check(1);
+  endtask
+
+  task test_back_to_back_same_line_miss();
+    int unsigned set;
+    line_addr_t a;
+    cml_axi_txn first;
+    cml_axi_txn second;
+    int ar_base;
+    int latency[4] = '{0, 8, 60, 150};
+    predictable();
+    quiet_knobs();
+    for (int round = 0; round < 8; round++) begin
+      u_mem.rd_latency = latency[round%4];
+      set = set_at(40 + round);
+      a = line_at(set, 0);
+      first = read_txn(a, 0, 1, BURST_INCR, axi_id_t'(8'h20 + 2 * round));
+      second = read_txn(a, round % 2, 1, (round % 2 == 1) ? BURST_WRAP : BURST_INCR,
+                        axi_id_t'(8'h21 + 2 * round));
+      ar_base = u_mem.ar_log.size();
+      issue_predicted(first);
+      issue_predicted(second);
+      wait_txn(first);
+      wait_txn(second);
+      settle();
+      if (second.t_addr != first.t_addr + 1) begin
+        tb_note(
+            $sformatf(
+            "round %0d: address handshakes %0d cycles apart", round, second.t_addr - first.t_addr));
+      end
+      if (count_ars(ar_base, a) != 1 || u_mem.ar_log.size() != ar_base + 1) begin
+        tb_fail($sformatf(
+                "%0d ARs for A and %0d in all, expected exactly one",
+                count_ars(
+                    ar_base, a
+                ),
+                u_mem.ar_log.size() - ar_base
+                ));
+      end
+    end
+    u_mem.rd_latency = 20;
+    final_check(1);
+  endtask
+
+  // A miss whose victim is DIRTY, with a request to another set in the next issue slot.
+  task test_long_pass_slot();
+    int unsigned set;
+    int unsigned other;
+    int k;
+    cml_axi_txn miss;
+    cml_axi_txn next;
+    cml_axi_txn group[$];
+    predictable();
+    quiet_knobs();
+    u_mem.rd_latency = 20;
+    set = set_at(60);
+    other = set_at(61);
+    for (int j = 0; j < 16; j++) begin
+      seq(write_txn(line_at(set, j), 0, 1, BURST_INCR, rand_id(), STRB_FULL));
+    end
+    fill_set(other, 0, 4);
+    k = 16;
+    for (int round = 0; round < 10; round++) begin
+      miss = read_txn(line_at(set, k), 0, 1, BURST_INCR, rand_id());
+      case (round % 5)
+        0: next = read_txn(line_at(other, round % 4), 0, 1, BURST_INCR, rand_id());
+        1: next = write_txn(line_at(other, round % 4), 1, 0, BURST_INCR, rand_id(), STRB_RANDOM);
+        2: next = read_txn(line_at(other, 10 + round), 0, 1, BURST_INCR, rand_id());
+        3: next = write_txn(line_at(other, 10 + round), 0, 1, BURST_INCR, rand_id(), STRB_FULL);
+        default: next = read_txn(line_at(other, round % 4), 1, 1, BURST_WRAP, miss.id);
+      endcase
+      group.delete();
+      issue_predicted(miss);
+      issue_predicted(next);
+      group.push_back(miss);
+      group.push_back(next);
+      wait_all(group);
+      settle();
+
+      // Put a DIRTY line back in the way just freed
+      seq(write_txn(line_at(set, k), 0, 0, BURST_INCR, rand_id(), STRB_RANDOM));
+      k++;
+    end
+    drain();
+    final_check(1);
+  endtask
+
   // DISPATCH
   task run_test(input string name);
     case (name)
@@ -3456,6 +3695,11 @@ class cml_tb_runner;
       "reset_hints_ignored": test_reset_hints_ignored();
       "sweep_register": test_sweep_register();
       "setway_clean_reserved": test_setway_clean_reserved();
+      "setway_clean_reevict_order": test_setway_clean_reevict_order();
+      "same_id_hit_behind_miss": test_same_id_hit_behind_miss();
+      "write_attach_then_evict": test_write_attach_then_evict();
+      "back_to_back_same_line_miss": test_back_to_back_same_line_miss();
+      "long_pass_slot": test_long_pass_slot();
       default: tb_fail($sformatf("unknown test %s", name));
     endcase
   endtask
