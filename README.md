@@ -76,13 +76,17 @@ also needs the OpenROAD flow scripts with the ASAP7 platform, found through `FLO
 protocol models need `rumur`. Every command runs from the repository root and writes only under
 `build/`.
 
-The test command is `make lint test elab`. CI runs it through `bash .ci/run`.
+The test command is `make lint test elab`. CI runs it through `bash .ci/run`, and then runs
+`make coverage mutants`.
 
 | command | what it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang `-Werror` on both builds. Any warning fails. Waivers sit in `rtl/lint.vlt`, each with its reason. |
 | `make test` | Builds every testbench in `dv/tests.list` once and runs its tests in parallel. |
 | `make elab` | Yosys reads each build with the RAM tiles as black boxes and fails on an undriven net, a latch, a logic loop or a multiply driven net. |
+| `make coverage` | Runs the tests with Verilator line and branch coverage and fails below 90% of the RTL's points (exclusions with reasons in `dv/coverage/exclusions.txt`) or on an unhit cover point of the test plan. |
+| `make mutants` | Applies each row of `dv/mutants/table.tsv` (deliberate test bugs) to a copy of `rtl/` and runs the test named in its row. Fails on a survivor that has no written waiver. |
+| `make bank_full` | The bank-parallelism test on the 2 MiB build (about two minutes). |
 | `make synth` | OpenROAD flow synthesis of the 2 MiB build, slow-corner timing before placement, and the area share of the tracker, hash and search logic. |
 | `make model` | The Murphi protocol models (not part of CI). |
 | `make clean` | Removes `build/`. |
