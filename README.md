@@ -119,8 +119,21 @@ and 10.8% (measured on the first version of the search, before the area changes)
 
 ## Known issues
 
+Missed targets, open items and weaknesses found by tests, models, reviews of the code or
+reasoning. None of them is a known data corruption or hang.
+
 | test or item | reason |
 |---|---|
 | area share of the tracker, hash and search logic | Missed after two attempts. The best figure is 4.17% in `make synth` against the 4% target (breakdown in the results table). The first attempt gave 6.00%. The second removed the search's own copy of the tracker, narrowed the lane hashes to the tag bits and simplified the tracker look-up. The 256-bit tracker in `cml_blp` alone is 1.7%. |
-| bank figure against the peer write rate | The +20% target is met at the peer write rate we chose, and missed at higher peer rates (see above). |
+| bank figure against the peer write rate | The +20% target is met at the peer write rate we chose, and missed at higher peer rates (see the results). |
 | fill bandwidth below 12.8 GB/s | `miss_stream_bandwidth` reaches 9.3 GB/s with random IDs, where same-ID reads wait for each other as the ordering rules require. No target is stated for it. |
+| layout not run | `make pnr` (256 KiB build) has not been run, so routing, DRC and post-layout timing at both corners are unknown. The timing figures come from synthesis before placement. The tag RAM enable is driven from the issue decision and the MSHR check, the worst path before placement, and may need a register stage once wires are known. |
+| gate-level simulation not run | The synthesized netlist has not been simulated in Icarus from X. |
+| formal proofs | Not in CI yet (see `dv/formal` for what exists). |
+| mutants M08 and M15 | Waived in the table. Both change the reset value of a register that is never read before it is written. M08 was shown equivalent by an SBY miter under a protocol assumption that no assertion states yet, and M15 by the Yosys `equiv_induct` flow. Neither was proved by eqy or mcy. |
+| fill beats share one input buffer | A fill beat that waits for its victim op holds RREADY low for every ID. The wait is bounded because victim ops never wait for fills. |
+| read-modify-write | A partial write hit holds later ops of its set and way until its write is done, so a stream of partial-write hits runs at two thirds of the pass rate. |
+| tag error reporting | One tag error event is logged per pass, so a row with two bad entries is under-counted. |
+| poisoned word with a further bit error | Decodes as correctable and is miscorrected, the usual limit of SECDED. |
+| line coverage | Verilator counts statement blocks, so continuous assignments are not measured by `make coverage`. |
+| victim prediction | The reference model predicts victims exactly only when requests to a set are issued one at a time. Concurrent traffic is checked for data, order and exactly-once write-back. Array errors are injected only while the set is idle. |
