@@ -129,7 +129,7 @@ reasoning. None of them is a known data corruption or hang.
 | fill bandwidth below 12.8 GB/s | `miss_stream_bandwidth` reaches 9.3 GB/s with random IDs, where same-ID reads wait for each other as the ordering rules require. No target is stated for it. |
 | layout not run | `make pnr` (256 KiB build) has not been run, so routing, DRC and post-layout timing at both corners are unknown. The timing figures come from synthesis before placement. The tag RAM enable is driven from the issue decision and the MSHR check, the worst path before placement, and may need a register stage once wires are known. |
 | gate-level simulation not run | The synthesized netlist has not been simulated in Icarus from X. |
-| formal proofs | Not in CI yet (see `dv/formal` for what exists). |
+| formal proofs | No SymbiYosys proof has landed yet, so `make formal` does not exist and ordering, exclusive ownership and progress rest on simulation, the unit assertions and the Murphi models. |
 | mutants M08 and M15 | Waived in the table. Both change the reset value of a register that is never read before it is written. M08 was shown equivalent by an SBY miter under a protocol assumption that no assertion states yet, and M15 by the Yosys `equiv_induct` flow. Neither was proved by eqy or mcy. |
 | fill beats share one input buffer | A fill beat that waits for its victim op holds RREADY low for every ID. The wait is bounded because victim ops never wait for fills. |
 | read-modify-write | A partial write hit holds later ops of its set and way until its write is done, so a stream of partial-write hits runs at two thirds of the pass rate. |
