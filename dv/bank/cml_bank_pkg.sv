@@ -1,6 +1,7 @@
 // Address map, DDR5 write costs and record types of the bank-parallelism testbench.
 package cml_bank_pkg;
   import cml_pkg::*;
+  import cml_tb_pkg::*;
 
   // DDR5 CONTROLLER
   localparam int unsigned PEER_SLICES = 15;
@@ -98,5 +99,139 @@ package cml_bank_pkg;
     state ^= state << 5;
     return state;
   endfunction
+
+  // WRITE-BACK ORDER AND DATA
+  // The victim checker names every DIRTY selection. Each one must leave as the next AW, except
+  // that younger lines may pass one that waits for an older write-back of its own line.
+  typedef struct {
+    line_addr_t line;
+    bank_t bank;
+    line_bits_t data;
+    longint selected;
+  } predicted_wb_t;
+
+  class cml_bank_wb_check;
+    line_bits_t cached[line_addr_t];  // line contents after every write pass so far
+    predicted_wb_t predicted[$];
+    predicted_wb_t sent[$];  // AW taken, W data not yet complete
+    line_bits_t w_data[$];
+    logic [AXI_DATA_W-1:0] w_first;
+    bit w_half;
+    int in_flight[line_addr_t];
+    line_addr_t aw_line[1<<M_ID_W];
+    int unsigned selections;
+    int unsigned aw_checked;
+    int unsigned data_checked;
+
+    function new();
+      selections   = 0;
+      aw_checked   = 0;
+      data_checked = 0;
+      reset();
+    endfunction
+
+    // A reset drops DIRTY lines, so contents restart from memory on their next write.
+    function void reset();
+      cached.delete();
+      predicted.delete();
+      sent.delete();
+      w_data.delete();
+      in_flight.delete();
+      w_half = 0;
+    endfunction
+
+    function void write_passed(input cml_axi_txn t, input line_bits_t memory);
+      line_bits_t  data;
+      int unsigned half;
+      data = cached.exists(t.line()) ? cached[t.line()] : memory;
+      for (int i = 0; i <= int'(t.len); i++) begin
+        half = (int'(t.addr[5]) + i) % 2;
+        for (int b = 0; b < STRB_W; b++) begin
+          if (t.wstrb[i][b]) data[AXI_DATA_W*half+8*b+:8] = t.wdata[i][8*b+:8];
+        end
+      end
+      cached[t.line()] = data;
+    endfunction
+
+    function void selected(input line_addr_t line, input bank_t bank, input line_bits_t memory,
+                           input longint now);
+      predicted_wb_t entry;
+      entry.line = line;
+      entry.bank = bank;
+      entry.data = cached.exists(line) ? cached[line] : memory;
+      entry.selected = now;
+      predicted.push_back(entry);
+      selections++;
+    endfunction
+
+    function bit waiting(input line_addr_t line, input int first_index);
+      if (in_flight.exists(line) && in_flight[line] > 0) return 1;
+      for (int i = 0; i < first_index; i++) if (predicted[i].line == line) return 1;
+      return 0;
+    endfunction
+
+    function void aw(input int id, input line_addr_t line);
+      int slot;
+      slot = -1;
+      for (int i = 0; i < predicted.size(); i++) begin
+        if (predicted[i].line == line) begin
+          slot = i;
+          break;
+        end
+        if (!waiting(predicted[i].line, i)) break;
+      end
+      if (slot < 0) begin
+        tb_fail($sformatf(
+                "write-back of line %010h not predicted; next predicted %s",
+                line,
+                (predicted.size() > 0) ? $sformatf(
+                    "%010h", predicted[0].line
+                ) : "none"
+                ));
+      end
+      sent.push_back(predicted[slot]);
+      predicted.delete(slot);
+      if (!in_flight.exists(line)) in_flight[line] = 0;
+      in_flight[line]++;
+      aw_line[id] = line;
+      aw_checked++;
+      pair();
+    endfunction
+
+    function void w(input logic [AXI_DATA_W-1:0] data, input bit last);
+      if (!w_half) begin
+        w_first = data;
+        w_half  = 1;
+      end else begin
+        w_data.push_back({data, w_first});
+        w_half = 0;
+      end
+      pair();
+    endfunction
+
+    // W bursts follow AW order
+    function void pair();
+      predicted_wb_t entry;
+      line_bits_t data;
+      while (sent.size() > 0 && w_data.size() > 0) begin
+        entry = sent.pop_front();
+        data  = w_data.pop_front();
+        if (data !== entry.data) begin
+          tb_fail($sformatf(
+                  "write-back of line %010h selected in cycle %0d carries %0128h, expected %0128h",
+                  entry.line,
+                  entry.selected,
+                  data,
+                  entry.data
+                  ));
+        end
+        data_checked++;
+      end
+    endfunction
+
+    function void b(input int id);
+      if (in_flight.exists(aw_line[id]) && in_flight[aw_line[id]] > 0) in_flight[aw_line[id]]--;
+    endfunction
+  endclass
 
 endpackage

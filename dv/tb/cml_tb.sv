@@ -288,6 +288,39 @@ module cml_tb
       .i_hint_bank  (hint_bank)
   );
 
+  // VICTIM CHECKER
+  cml_victim_mon u_victim (
+      .i_clk             (clk),
+      .i_rst_n           (rst_n),
+      .i_pass_valid      (u_dut.u_tag_pipe.i_pass_valid),
+      .i_slot_free       (u_dut.u_tag_pipe.o_slot_free),
+      .i_pass            (u_dut.u_tag_pipe.i_pass),
+      .i_stream_valid    (u_dut.u_mshr.o_stream_valid),
+      .i_stream_set      (u_dut.u_mshr.o_stream_set),
+      .i_mshr_op_valid   (u_dut.u_mshr.o_op_valid),
+      .i_mshr_op         (u_dut.u_mshr.o_op),
+      .i_alloc_valid     (u_dut.u_tag_pipe.o_mshr_alloc_valid),
+      .i_alloc           (u_dut.u_tag_pipe.o_mshr_alloc),
+      .i_attach_valid    (u_dut.u_tag_pipe.o_mshr_attach_valid),
+      .i_wbq_alloc_valid (u_dut.u_tag_pipe.o_wbq_alloc_valid),
+      .i_wbq_alloc_line  (u_dut.u_tag_pipe.o_wbq_alloc_line),
+      .i_op_valid        (u_dut.u_tag_pipe.o_op_valid),
+      .i_op              (u_dut.u_tag_pipe.o_op),
+      .i_track_valid     (u_dut.u_tag_pipe.o_track_set_valid),
+      .i_track_bank      (u_dut.u_tag_pipe.o_track_set_bank),
+      .i_maint_done_valid(u_dut.u_tag_pipe.o_maint_done_valid),
+      .i_maint_result    (u_dut.u_tag_pipe.o_maint_result),
+      .i_hint_valid      (hint_valid),
+      .i_hint_bank       (hint_bank),
+      .i_peer_valid      (peer_valid),
+      .i_peer_bank       (peer_bank),
+      .i_clear_valid     (clear_valid),
+      .i_clear_bank      (clear_bank),
+      .i_search_disable  (u_dut.u_csr.o_search_disable),
+      .i_hash_mask       (u_dut.u_csr.o_hash_mask),
+      .i_sweep_interval  (u_dut.u_csr.o_sweep_interval)
+  );
+
   // TESTBENCH STATE
   cml_ref_model model;
   longint release_cycle = 64'h7FFF_FFFF_FFFF;  // edge that ends cycle 1 after the last reset
@@ -314,7 +347,8 @@ module cml_tb
     int slot;
     while (u_hint.hint_log.size() > 0) begin
       bank = u_hint.hint_log.pop_front();
-      if (hint_check) begin
+      // The victim checker compares every hint in its own cycle
+      if (hint_check && !model.predict_on) begin
         if (model.seq_mode) begin
           if (model.exp_hint.size() == 0)
             tb_fail($sformatf("hint for bank %02h not predicted", bank));
@@ -332,7 +366,7 @@ module cml_tb
     while (u_mem.wb_q.size() > 0) begin
       r = u_mem.wb_q.pop_front();
       model.check_writeback(r);
-      if (hint_check && !model.seq_mode) begin
+      if (hint_check && !model.seq_mode && !model.predict_on) begin
         bank = model.bank(r.line);
         slot = -1;
         foreach (hint_pending[i]) begin
@@ -353,7 +387,7 @@ module cml_tb
 
     // No AR for a line from the selection of its write-back until the B
     while (ar_checked < u_mem.ar_log.size()) begin
-      if (model.seq_mode && model.wbq_pending.exists(
+      if ((model.seq_mode || model.predict_on) && model.wbq_pending.exists(
               u_mem.ar_log[ar_checked].line
           ) && model.wbq_pending[u_mem.ar_log[ar_checked].line] > 0) begin
         tb_fail($sformatf(
@@ -370,7 +404,31 @@ module cml_tb
     end
   endfunction
 
-  always @(negedge clk) process_events();
+  // Tag bits flipped by a test, so the checker applies the error at the next pass on the set
+  function automatic void victim_tag_flip(input int unsigned set, input int unsigned way,
+                                          input int bit_a, input int bit_b = -1);
+    u_victim.vm.tag_flip(int'(set), int'(way), bit_a, bit_b);
+  endfunction
+
+  function automatic void victim_step();
+    victim_event_t event_entry;
+    u_victim.step();
+    while (u_victim.vm.events.size() > 0) begin
+      event_entry = u_victim.vm.events.pop_front();
+      case (event_entry.kind)
+        VICTIM_WRITE_PASS: model.write_passed(event_entry.line);
+        VICTIM_SELECT: model.predicted_writeback(event_entry.line, event_entry.bank);
+        default: ;
+      endcase
+    end
+  endfunction
+
+  always @(negedge clk) begin
+    process_events();
+    u_victim.capture();
+  end
+
+  always @(posedge clk) victim_step();
 
   // Controller clears reach the tracker through the hint generator
   always @(posedge clk) begin
@@ -493,6 +551,7 @@ cml_tb_runner runner;
     string name;
     rst_n = 1'b0;
     model = new();
+    model.predict_on = 1;
     if (!$value$plusargs("test=%s", name)) begin
       $display("FAIL none: no +test=<name> given");
       $fatal(1, "no test");
@@ -508,6 +567,20 @@ cml_tb_runner runner;
     runner.reset_slice(8);
     runner.run_test(name);
     process_events();
+    $display("%s", u_victim.vm.summary());
+    if (model.exp_wb.size() > 0) begin
+      tb_fail($sformatf(
+              "predicted write-back of line %010h never arrived (%0d missing)",
+              model.exp_wb[0].line,
+              model.exp_wb.size()
+              ));
+    end
+    if (u_victim.vm.victims_checked == 0 && (name.substr(
+            0, 6
+        ) == "random_" ||
+            name inside {"reset_mid_traffic", "eviction_heavy", "search_bank_spread"})) begin
+      tb_fail("random test checked no victim");
+    end
     $display(
         "summary reads %0d writes %0d unsupported %0d write-backs %0d hints %0d slverr-beats %0d worst-age %0d",
         model.reads_checked, model.writes_checked, model.unsupported_checked, model.wbs_checked,
