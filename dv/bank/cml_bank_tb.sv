@@ -545,6 +545,69 @@ module cml_bank_tb
   bank_t last_selected;
   bit search_enabled;
 
+  // VICTIM CHECKER
+  cml_victim_mon u_victim (
+      .i_clk             (clk),
+      .i_rst_n           (rst_n),
+      .i_pass_valid      (u_dut.u_tag_pipe.i_pass_valid),
+      .i_slot_free       (u_dut.u_tag_pipe.o_slot_free),
+      .i_pass            (u_dut.u_tag_pipe.i_pass),
+      .i_stream_valid    (u_dut.u_mshr.o_stream_valid),
+      .i_stream_set      (u_dut.u_mshr.o_stream_set),
+      .i_mshr_op_valid   (u_dut.u_mshr.o_op_valid),
+      .i_mshr_op         (u_dut.u_mshr.o_op),
+      .i_alloc_valid     (u_dut.u_tag_pipe.o_mshr_alloc_valid),
+      .i_alloc           (u_dut.u_tag_pipe.o_mshr_alloc),
+      .i_attach_valid    (u_dut.u_tag_pipe.o_mshr_attach_valid),
+      .i_wbq_alloc_valid (u_dut.u_tag_pipe.o_wbq_alloc_valid),
+      .i_wbq_alloc_line  (u_dut.u_tag_pipe.o_wbq_alloc_line),
+      .i_op_valid        (u_dut.u_tag_pipe.o_op_valid),
+      .i_op              (u_dut.u_tag_pipe.o_op),
+      .i_track_valid     (u_dut.u_tag_pipe.o_track_set_valid),
+      .i_track_bank      (u_dut.u_tag_pipe.o_track_set_bank),
+      .i_maint_done_valid(u_dut.u_tag_pipe.o_maint_done_valid),
+      .i_maint_result    (u_dut.u_tag_pipe.o_maint_result),
+      .i_hint_valid      (hint_valid),
+      .i_hint_bank       (hint_bank),
+      .i_peer_valid      (peer_valid),
+      .i_peer_bank       (peer_bank),
+      .i_clear_valid     (clear_valid),
+      .i_clear_bank      (clear_bank),
+      .i_search_disable  (u_dut.u_csr.o_search_disable),
+      .i_hash_mask       (u_dut.u_csr.o_hash_mask),
+      .i_sweep_interval  (u_dut.u_csr.o_sweep_interval)
+  );
+
+  cml_bank_wb_check wb_check = new();
+
+  always @(negedge clk) u_victim.capture();
+
+  always @(posedge clk) begin
+    victim_event_t event_entry;
+    cml_axi_txn write;
+    u_victim.step();
+    if (!rst_n) wb_check.reset();
+    while (u_victim.vm.events.size() > 0) begin
+      event_entry = u_victim.vm.events.pop_front();
+      if (event_entry.kind == VICTIM_WRITE_PASS) begin
+        write = null;
+        foreach (u_axi.wr_out[i]) begin
+          if (u_axi.wr_out[i].line() == event_entry.line && write == null) write = u_axi.wr_out[i];
+        end
+        if (write == null) begin
+          tb_fail($sformatf("write pass for line %010h, no write outstanding", event_entry.line));
+        end
+        wb_check.write_passed(write, u_ddr.peek(event_entry.line));
+      end else if (event_entry.kind == VICTIM_SELECT) begin
+        wb_check.selected(event_entry.line, event_entry.bank, u_ddr.peek(event_entry.line),
+                          cycle_count);
+      end
+    end
+    if (rst_n && m_awvalid && m_awready) wb_check.aw(int'(m_awid), m_awaddr[ADDR_W-1:OFFSET_W]);
+    if (rst_n && m_wvalid && m_wready) wb_check.w(m_wdata, m_wlast);
+    if (rst_n && m_bvalid && m_bready) wb_check.b(int'(m_bid));
+  end
+
   // TEST SEQUENCES
   // Class methods, so that each task is compiled once instead of inlined at every call.
   class cml_bank_runner;
@@ -1059,6 +1122,10 @@ module cml_bank_tb
       real hit[2];
       real gain;
       real delta;
+      real own_rate[2];
+      real peer_each[2];
+      longint queue_full[2][CHANNELS];
+      bit check_targets;
       string label[2];
       label[0] = "on";
       label[1] = "off";
@@ -1069,6 +1136,7 @@ module cml_bank_tb
       void'($value$plusargs("measure=%d", measure));
       void'($value$plusargs("footprint=%d", factor));
       if (!$value$plusargs("peer_rate=%d", peer_rate)) peer_rate = 16'd40;
+      check_targets = !$test$plusargs("report_only");  // rate sweeps report every figure
       make_footprint(factor * CAPACITY_LINES);
       tb_note($sformatf(
               "footprint %0d lines, %0d warm-up and %0d measured requests per run",
@@ -1082,6 +1150,7 @@ module cml_bank_tb
       // in the search and in the peers' random banks.
       for (int run = 0; run < 2; run++) begin
         longint t_start;
+        longint cycles;
         real requests;
         real share;
         real cost;
@@ -1089,6 +1158,7 @@ module cml_bank_tb
         if (run > 0) restart_slice();
         set_search(run == 0);
         restart_streams();
+        u_ddr.reset_full_counts();
         run_traffic(warm);
 
         u_ddr.reset_stats();
@@ -1101,6 +1171,8 @@ module cml_bank_tb
         run_traffic(measure);
         measuring = 0;
         u_ddr.measure = 0;
+        cycles = cycle_count - t_start;
+        foreach (queue_full[run][c]) queue_full[run][c] = u_ddr.queue_full_cycles[c];
 
         if (u_ddr.drains_measured == 0)
           tb_fail($sformatf("search %s: no drain started", label[run]));
@@ -1110,10 +1182,17 @@ module cml_bank_tb
         name = {"search ", label[run]};
         share = real'(u_ddr.drain_slice_sum) / real'(u_ddr.drains_measured);
         cost = real'(u_ddr.cost_sum) / real'(u_ddr.writes_issued);
-        tb_note($sformatf(
-                "%s: %0d cycles, %0d drains", name, cycle_count - t_start, u_ddr.drains_measured));
+        own_rate[run] = 10000.0 * real'(u_ddr.slice_writes) / real'(cycles);
+        peer_each[run] = 10000.0 * real'(u_ddr.peer_writes) / real'(cycles) / real'(PEER_SLICES);
+        tb_note($sformatf("%s: %0d cycles, %0d drains", name, cycles, u_ddr.drains_measured));
         tb_note($sformatf(
                 "%s: %0d slice and %0d peer writes", name, u_ddr.slice_writes, u_ddr.peer_writes));
+        tb_note($sformatf(
+                "%s: %0.1f slice writes and %0.1f writes per peer every 10000 cycles",
+                name,
+                own_rate[run],
+                peer_each[run]
+                ));
         tb_note($sformatf("%s: %0.2f slice writes per drain start", name, share));
         tb_note($sformatf("%s: mean write cost %0.2f cycles", name, cost));
         tb_note($sformatf(
@@ -1129,6 +1208,14 @@ module cml_bank_tb
                 measured_full,
                 u_ddr.full_cycles
                 ));
+        tb_note($sformatf(
+                "%s: queue full %0d, %0d, %0d and %0d cycles on channels 0 to 3 from warm-up on",
+                name,
+                queue_full[run][0],
+                queue_full[run][1],
+                queue_full[run][2],
+                queue_full[run][3]
+                ));
       end
 
       gain  = 100.0 * (banks[0] / banks[1] - 1.0);
@@ -1138,8 +1225,16 @@ module cml_bank_tb
       $display("figure bank_spread_gain_percent %0.2f", gain);
       $display("figure hit_rate_on %0.2f", hit[0]);
       $display("figure hit_rate_off %0.2f", hit[1]);
+      for (int run = 0; run < 2; run++) begin
+        $display("figure own_writeback_rate_%s %0.1f", label[run], own_rate[run]);
+        $display("figure peer_writeback_rate_%s %0.1f", label[run], peer_each[run]);
+        for (int c = 0; c < CHANNELS; c++) begin
+          $display("figure queue_full_cycles_%s_ch%0d %0d", label[run], c, queue_full[run][c]);
+        end
+      end
       peer_rate = '0;
       read_back();
+      if (!check_targets) return;
       if (gain < 20.0) begin
         tb_fail($sformatf("bank spread gain %0.2f%% is below the 20%% target", gain));
       end
@@ -1400,6 +1495,8 @@ module cml_bank_tb
     endcase
 
     if (outstanding != 0) tb_fail($sformatf("%0d requests still outstanding", outstanding));
+    $display("%s, write-backs checked: %0d", u_victim.vm.summary(), wb_check.data_checked);
+    if (u_victim.vm.victims_checked == 0) tb_fail("no victim checked");
     $display("summary %0d reads and %0d writes checked, %0d cycles", reads_done, writes_done,
              cycle_count);
     $display("PASS %s", name);

@@ -121,6 +121,7 @@ module cml_ddr5_model
   longint drain_slice_sum = 0;
   longint clears_sent = 0;
   longint full_cycles = 0;  // a slice write held by its full channel queue
+  longint queue_full_cycles[CHANNELS] = '{default: 0};  // per channel, kept across reset_stats
 
   function automatic line_bits_t peek(input line_addr_t line);
     return image.exists(line) ? image[line] : seed_line(line, seed);
@@ -144,6 +145,10 @@ module cml_ddr5_model
     slice_writes = 0;
     peer_writes = 0;
     full_cycles = 0;
+  endfunction
+
+  function automatic void reset_full_counts();
+    foreach (queue_full_cycles[c]) queue_full_cycles[c] = 0;
   endfunction
 
   // Empties the write queues as if every queued write had been issued, so a run can start
@@ -365,6 +370,12 @@ module cml_ddr5_model
       o_bvalid <= (b_q.size() > 0);
       if (b_q.size() > 0) o_bid <= b_q[0].id;
       o_bresp <= RESP_OKAY;
+
+      // QUEUE FULL
+      // Sampled after this cycle's arrivals and before its issue, when a queue is fullest.
+      for (int c = 0; c < CHANNELS; c++) begin
+        if (queue[c].size() >= QUEUE_DEPTH) queue_full_cycles[c]++;
+      end
 
       // DRAINS
       for (int c = 0; c < CHANNELS; c++) begin
