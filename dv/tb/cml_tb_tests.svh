@@ -408,6 +408,8 @@ class cml_tb_runner;
 
   bit traffic_stop = 0;
   bit traffic_done = 0;
+  bit traffic_pause = 0;  // no new request while set
+  int fenced_set = -1;  // set that gets no new request
 
   task random_traffic(input traffic_t cfg);
     axi_id_t pool[$];
@@ -416,10 +418,13 @@ class cml_tb_runner;
     for (int i = 0; i < cfg.id_pool; i++) pool.push_back(rand_id());
     for (int n = 0; n < cfg.requests && !traffic_stop; n++) begin
       throttle(cfg.outstanding);
+      while (traffic_pause && !traffic_stop) @(posedge clk);
       if (traffic_stop) break;
-      if ($urandom_range(19) == 0) line = line_at($urandom(), $urandom_range(4095));
-      else
-        line = line_at(set_at($urandom_range(cfg.sets - 1)), $urandom_range(cfg.lines_per_set - 1));
+      do begin
+        if ($urandom_range(19) == 0) line = line_at($urandom(), $urandom_range(4095));
+        else
+          line = line_at(set_at($urandom_range(cfg.sets - 1)), $urandom_range(cfg.lines_per_set - 1));
+      end while (fenced_set >= 0 && tb_set_of(line) == fenced_set);
       t = random_txn(
           line,
           $urandom_range(
@@ -1492,7 +1497,7 @@ class cml_tb_runner;
     longint first;
     first = -1;
     for (int i = from; i < u_mem.ar_log.size(); i++) begin
-      if (u_mem.ar_log[i].t_done >= 0 && (first < 0 || u_mem.ar_log[i].t_done < first)) begin
+      if (u_mem.ar_log[i].beat == BEATS && (first < 0 || u_mem.ar_log[i].t_done < first)) begin
         first = u_mem.ar_log[i].t_done;
       end
     end
@@ -2214,26 +2219,6 @@ class cml_tb_runner;
     final_check(1);
   endtask
 
-  task test_random_errors();
-    traffic_t cfg;
-    random_knobs(0);
-    for (int i = 0; i < 10; i++) begin
-      u_mem.inject_poison(line_at(set_at($urandom_range(5)), $urandom_range(23)),
-                          line_poison_t'($urandom()));
-      u_mem.rresp_error[line_at(set_at($urandom_range(5)), $urandom_range(23))] =
-          2'($urandom_range(1, 3));
-    end
-    cfg.requests = 1500;
-    cfg.write_pct = 50;
-    cfg.unsupported_pct = 2;
-    cfg.outstanding = 20;
-    cfg.sets = 6;
-    cfg.lines_per_set = 24;
-    cfg.id_pool = 8;
-    random_traffic(cfg);
-    final_check(1);
-  endtask
-
   // BANK SPREAD
   typedef struct {
     line_addr_t line;
@@ -2335,14 +2320,20 @@ class cml_tb_runner;
   // data bits, then 8 check bits.
   task flip_tag(input int unsigned set, input int unsigned way, input int bit_a,
                 input int bit_b = -1);
-    logic [TAG_ROW_W-1:0] row;
     @(negedge clk);
+    flip_tag_now(set, way, bit_a, bit_b);
+  endtask
+
+  function void flip_tag_now(input int unsigned set, input int unsigned way, input int bit_a,
+                             input int bit_b = -1);
+    logic [TAG_ROW_W-1:0] row;
     row = u_dut.u_tag_pipe.u_tag_ram.g_flops.memory[set];
     row[way*TAG_ENTRY_W+bit_a] = ~row[way*TAG_ENTRY_W+bit_a];
     if (bit_b >= 0) row[way*TAG_ENTRY_W+bit_b] = ~row[way*TAG_ENTRY_W+bit_b];
     u_dut.u_tag_pipe.u_tag_ram.g_flops.memory[set] = row;
+    victim_tag_flip(set, way, bit_a, bit_b);
     tb_trace($sformatf("tag flip set %0d way %0d bits %0d %0d", set, way, bit_a, bit_b));
-  endtask
+  endfunction
 
   function logic [BEAT_ECC_W-1:0] flip_word(input logic [BEAT_ECC_W-1:0] value, input int word,
                                             input int bit_a, input int bit_b);
@@ -3342,7 +3333,7 @@ class cml_tb_runner;
       reg_expect(REG_SETWAY_STATUS, 32'h1, "BUSY while the way waits for its fill");
       if (u_mem.aw_count != aw_base) tb_fail("write-back before the reserved way was filled");
       setway_wait(set, way);
-      if (u_mem.ar_log[ar_base].t_done < 0) tb_fail("set/way clean ended before the fill");
+      if (u_mem.ar_log[ar_base].beat < BEATS) tb_fail("set/way clean ended before the fill");
       model.check_memory(line, u_mem.peek_data(line), u_mem.peek_poison(line));
       seq(read_txn(line, 0, 1, BURST_INCR, rand_id()));
 
@@ -3636,6 +3627,959 @@ class cml_tb_runner;
     final_check(1);
   endtask
 
+  // ERRORS UNDER TRAFFIC
+  // The log is polled because the specification gives no delay from an access to its entry.
+  task wait_logged(input string what);
+    logic [31:0] info;
+    longint start;
+    start = cycle_count;
+    forever begin
+      reg_read(REG_ERR_INFO, info);
+      if (info[0]) break;
+      if (cycle_count - start > 400) tb_fail({what, ": no error logged within 400 cycles"});
+    end
+  endtask
+
+  task wait_fill_sent(input line_addr_t line, input int from);
+    longint start;
+    start = cycle_count;
+    forever begin
+      if (count_ars(from, line) > 0) break;
+      if (cycle_count - start > 2000) tb_fail($sformatf("no AR for line %010h", line));
+      @(posedge clk);
+    end
+  endtask
+
+  function bit fill_pending(input line_addr_t line, input int from);
+    for (int i = from; i < u_mem.ar_log.size(); i++) begin
+      if (u_mem.ar_log[i].line == line && u_mem.ar_log[i].t_first < 0) return 1;
+    end
+    return 0;
+  endfunction
+
+  task wait_handshake(input cml_axi_txn t);
+    while (!(t.addr_done && (!t.is_write || t.data_done))) @(posedge clk);
+  endtask
+
+  // Victim error rounds, round 0 plain
+  localparam int VICTIM_HITS_AHEAD = 1;  // reads of the line queued ahead with RREADY low
+  localparam int VICTIM_HELD = 2;  // write-back held in the WBQ and read back from it
+  localparam int VICTIM_RACING_FILLS = 3;  // fills return around the eviction
+
+  // D sits DIRTY in way 0 of a full set. Two misses take ways 1 and 2 with their fills held,
+  // then hits on every other way and on both MSHRs leave D with the highest RRPV, so the third
+  // miss evicts it while the first two are still reserved. The victim read of the data array
+  // may add one event of the same class, because the specification does not say whether it
+  // is a data event.
+  task victim_error_round(input int round, input bit uncorrectable);
+    int unsigned set;
+    int unsigned other;
+    int variant;
+    line_addr_t d;
+    line_addr_t line;
+    line_addr_t miss_line[3];
+    cml_axi_txn miss[3];
+    cml_axi_txn group[$];
+    cml_axi_txn t;
+    int beat;
+    int word;
+    int bit_pairs[4][2];
+    int ar_base;
+    int data_reads;
+    int wbq_reads;
+    int ce;
+    int ue;
+    int found;
+    bit held;
+    logic [31:0] info;
+    err_kind_e data_kind;
+    err_kind_e wb_kind;
+    string what;
+
+    variant = round % 4;
+    set = set_at(10 + round + (uncorrectable ? 8 : 0));
+    other = set_at(40 + round + (uncorrectable ? 8 : 0));
+    d = line_at(set, 0);
+    beat = round % 2;
+    word = (3 * round + 1) % WORDS_PER_BEAT;
+    data_kind = uncorrectable ? ERR_DATA_UE : ERR_DATA_CE;
+    wb_kind = uncorrectable ? ERR_WB_UE : ERR_WB_CE;
+    what = $sformatf(
+        "%s in victim word %0d, variant %0d",
+        pick(
+            uncorrectable, "UE", "CE"
+        ),
+        WORDS_PER_BEAT * beat + word,
+        variant
+    );
+    tb_note(what);
+
+    // Full set, D DIRTY in way 0 after a full and a partial write
+    u_mem.rd_latency = 20;
+    u_mem.rd_jitter  = 0;
+    seq(write_txn(d, 0, 1, BURST_INCR, rand_id(), STRB_FULL));
+    fill_set(set, 1, 15);
+    seq(write_txn(d, beat, 0, BURST_INCR, rand_id(), STRB_RANDOM));
+    if (model.find_way(set, d) != 0) tb_fail("test setup: D not predicted in way 0");
+    fill_set(other, 0, 4);
+    for (int k = 0; k < 3; k++) begin
+      miss_line[k] = line_at(set, 16 + k);
+      miss[k] = read_txn(miss_line[k], 0, 1, BURST_INCR, axi_id_t'('h30 + k));
+    end
+    clear_errors();
+
+    // Two misses in flight
+    u_mem.rd_latency = (variant == VICTIM_RACING_FILLS) ? 30 : 400;
+    u_mem.rd_jitter = (variant == VICTIM_RACING_FILLS) ? 60 : 0;
+    ar_base = u_mem.ar_log.size();
+    if (variant != VICTIM_RACING_FILLS) begin
+      for (int k = 0; k < 2; k++) begin
+        issue_predicted(miss[k]);
+        group.push_back(miss[k]);
+      end
+      wait_fill_sent(miss_line[0], ar_base);
+      wait_fill_sent(miss_line[1], ar_base);
+    end
+
+    // Flip
+    bit_pairs = '{'{17, 40}, '{WORD_W + 2, 12}, '{63, WORD_W + 7}, '{0, 63}};
+    if (uncorrectable) begin
+      flip_data(set, 0, beat, word, bit_pairs[variant][0], bit_pairs[variant][1]);
+      model.poison_word(d, WORDS_PER_BEAT * beat + word);
+    end else begin
+      flip_data(set, 0, beat, word, bit_pairs[variant][0]);
+    end
+    held = fill_pending(miss_line[0], ar_base) && fill_pending(miss_line[1], ar_base);
+    if (variant != VICTIM_RACING_FILLS && !held) begin
+      tb_fail("test setup: a fill of the first two misses ended before the flip");
+    end
+    if (variant == VICTIM_RACING_FILLS) begin
+      for (int k = 0; k < 2; k++) begin
+        issue_predicted(miss[k]);
+        group.push_back(miss[k]);
+      end
+    end
+    if (model.find_way(set, miss_line[0]) != 1 || model.find_way(set, miss_line[1]) != 2) begin
+      tb_fail("test setup: first two misses not predicted in ways 1 and 2");
+    end
+
+    // Every other way and both MSHRs to RRPV 0, each request with an ID of its own
+    for (int k = 3; k < WAYS; k++) begin
+      t = read_txn(line_at(set, k), k % 2, 0, BURST_INCR, axi_id_t'('h60 + k));
+      issue_predicted(t);
+      group.push_back(t);
+    end
+    for (int k = 0; k < 2; k++) begin
+      t = read_txn(miss_line[k], 1, 1, BURST_WRAP, axi_id_t'('h70 + k));
+      issue_predicted(t);
+      group.push_back(t);
+    end
+    data_reads = 0;
+    wbq_reads  = 1;
+
+    if (variant == VICTIM_HITS_AHEAD) begin
+      u_axi.r_stall = 1;
+      t = read_txn(d, 0, 1, BURST_INCR, 8'h34);
+      issue_predicted(t);
+      group.push_back(t);
+      t = read_txn(d, beat, 0, BURST_INCR, 8'h35);
+      issue_predicted(t);
+      group.push_back(t);
+      t = read_txn(d, 1 - beat, 0, BURST_INCR, 8'h36);
+      issue_predicted(t);
+      group.push_back(t);
+      data_reads = 2;
+    end
+
+    // Hits in another set around the eviction
+    for (int k = 0; k < 6; k++) begin
+      line = line_at(other, k % 4);
+      t = read_txn(line, k % 2, 1, (k % 2 == 1) ? BURST_WRAP : BURST_INCR, axi_id_t'('h40 + k));
+      issue_predicted(t);
+      group.push_back(t);
+    end
+
+    // Eviction
+    if (variant == VICTIM_HELD) begin
+      u_mem.aw_stall = 1;
+      u_mem.w_stall  = 1;
+    end
+    issue_predicted(miss[2]);
+    group.push_back(miss[2]);
+    if (model.find_way(set, miss_line[2]) != 0) tb_fail("test setup: D not predicted as victim");
+    repeat (100) @(posedge clk);
+    u_axi.r_stall = 0;
+    wait_all(group);
+    settle();
+
+    // D read back from the WBQ once no way of the set is reserved
+    if (variant == VICTIM_HELD) begin
+      t = read_txn(d, beat, 1, BURST_WRAP, 8'h37);
+      issue_predicted(t);
+      wait_txn(t);
+      settle();
+      if (count_ars(ar_base, d) != 0) tb_fail({what, ": D fetched from memory, not the WBQ"});
+      wbq_reads++;
+      if (uncorrectable) data_reads++;
+      u_mem.aw_stall = 0;
+      u_mem.w_stall  = 0;
+    end
+    drain();
+    for (int k = 0; k < 3; k++) begin
+      if (count_ars(ar_base, miss_line[k]) != 1) begin
+        tb_fail($sformatf("%s: %0d ARs for miss %0d", what, count_ars(ar_base, miss_line[k]), k));
+      end
+    end
+    model.check_memory(d, u_mem.peek_data(d), u_mem.peek_poison(d));
+
+    // First event and counts
+    read_counts(ce, ue);
+    found = uncorrectable ? ue : ce;
+    tb_note($sformatf("%s: CE %0d UE %0d, %0d certain events", what, ce, ue, data_reads + wbq_reads
+            ));
+    if ((uncorrectable ? ce : ue) != 0 || found < data_reads + wbq_reads ||
+        found > data_reads + wbq_reads + 1) begin
+      tb_fail($sformatf(
+              "%s: CE %0d UE %0d, expected %0d or %0d of one class",
+              what,
+              ce,
+              ue,
+              data_reads + wbq_reads,
+              data_reads + wbq_reads + 1
+              ));
+    end
+    reg_read(REG_ERR_INFO, info);
+    if (info[7:4] == data_kind) begin
+      expect_error(data_kind, set_line(set), 0, int'(found > 1), {what, ", logged data event"});
+    end else if (info[7:4] == wb_kind && variant != VICTIM_HITS_AHEAD) begin
+      expect_error(wb_kind, d, 0, int'(found > 1), {what, ", logged write-back event"});
+    end else begin
+      tb_fail($sformatf("%s: ERR_INFO %08h", what, info));
+    end
+
+    // A later read sees the newest data, or SLVERR on the poisoned beat only
+    u_mem.rd_latency = 20;
+    u_mem.rd_jitter  = 0;
+    clear_errors();
+    t = read_txn(d, 0, 1, BURST_INCR, rand_id());
+    seq(t);
+    if (uncorrectable) begin
+      expect_resp(t, (beat == 0) ? RESP_SLVERR : RESP_OKAY, (beat == 1) ? RESP_SLVERR : RESP_OKAY, {
+                  what, ", read after the write-back"});
+      expect_counts(0, (variant == VICTIM_HELD) ? 1 : 2, {what, ", read after the write-back"});
+    end else begin
+      expect_resp(t, RESP_OKAY, RESP_OKAY, {what, ", read after the write-back"});
+      expect_counts(0, 0, {what, ", read after the write-back"});
+    end
+    t = read_txn(d, 1 - beat, 0, BURST_INCR, rand_id());
+    seq(t);
+    expect_resp(t, RESP_OKAY, RESP_OKAY, {what, ", beat without the flipped word"});
+  endtask
+
+  task test_victim_error_mid_traffic(input bit uncorrectable);
+    predictable();
+    for (int round = 0; round < 4; round++) victim_error_round(round, uncorrectable);
+    final_check(1);
+  endtask
+
+  // Tag errors found by a pass while the set has a fill outstanding, then flips swept across
+  // the cycles of one pass. A flip that lands between the row read and the row write of a pass
+  // can be overwritten unseen, so a swept flip must give at most one event, seen by the pass
+  // or by the probe behind it.
+  task test_tag_error_mid_traffic();
+    int unsigned set;
+    line_addr_t first_miss;
+    line_addr_t dirty_ce;
+    line_addr_t dirty_ue;
+    line_addr_t clean_ue;
+    cml_axi_txn t;
+    cml_axi_txn group[$];
+    int ar_base;
+    int ce;
+    int ue;
+    int way;
+    int flipped;
+    int candidates[$];
+    int seen[2];
+    int next_line;
+    bit uncorrectable;
+    predictable();
+    set = set_at(30);
+    for (int k = 0; k < WAYS; k++) begin
+      if (k == 3 || k == 5) seq(write_txn(line_at(set, k), 0, 1, BURST_INCR, rand_id(), STRB_FULL));
+      else seq(read_txn(line_at(set, k), 0, 1, BURST_INCR, rand_id()));
+    end
+    dirty_ce = line_at(set, 3);
+    dirty_ue = line_at(set, 5);
+    clean_ue = line_at(set, 7);
+    first_miss = line_at(set, 16);
+
+    // Miss into way 0 with its fill held
+    u_mem.rd_latency = 900;
+    ar_base = u_mem.ar_log.size();
+    t = read_txn(first_miss, 0, 1, BURST_INCR, 8'h50);
+    issue_predicted(t);
+    group.push_back(t);
+    if (model.find_way(set, first_miss) != 0) tb_fail("test setup: miss not predicted in way 0");
+    wait_fill_sent(first_miss, ar_base);
+
+    // State bit of a DIRTY way: corrected by a hit, so the line stays DIRTY
+    clear_errors();
+    flip_tag(set, 3, TAG_W + 1);
+    t = read_txn(dirty_ce, 0, 1, BURST_INCR, 8'h51);
+    issue_predicted(t);
+    wait_txn(t);
+    wait_logged("tag CE in DIRTY way 3");
+    expect_error(ERR_TAG_CE, set_line(set), 3, 0, "tag CE in DIRTY way 3, fill in flight");
+    expect_counts(1, 0, "tag CE in DIRTY way 3, fill in flight");
+    t = read_txn(dirty_ce, 1, 0, BURST_INCR, 8'h52);
+    issue_predicted(t);
+    wait_txn(t);
+    expect_counts(1, 0, "second hit on way 3 (corrected entry written back)");
+
+    // Tag bit of the reserved way, found by a request that waits on its MSHR
+    clear_errors();
+    flip_tag(set, 0, 7);
+    t = read_txn(first_miss, 1, 1, BURST_WRAP, 8'h53);
+    issue_predicted(t);
+    group.push_back(t);
+    wait_handshake(t);
+    wait_logged("tag CE in reserved way 0");
+    expect_error(ERR_TAG_CE, set_line(set), 0, 0, "tag CE in reserved way 0");
+    expect_counts(1, 0, "tag CE in reserved way 0");
+
+    // Double-bit error in a DIRTY way: the next miss takes it as INVALID, with no write-back
+    clear_errors();
+    flip_tag(set, 5, 2, 9);
+    model.state[set][5] = LINE_INVALID;
+    model.drop_line(dirty_ue, u_mem.peek_data(dirty_ue), u_mem.peek_poison(dirty_ue));
+    t = read_txn(line_at(set, 17), 0, 1, BURST_INCR, 8'h54);
+    issue_predicted(t);
+    group.push_back(t);
+    if (model.find_way(set, line_at(set, 17)) != 5) tb_fail("test setup: way 5 not the victim");
+    wait_logged("tag UE in DIRTY way 5");
+    expect_error(ERR_TAG_UE, set_line(set), 5, 0, "tag UE in DIRTY way 5, fill in flight");
+    expect_counts(0, 1, "tag UE in DIRTY way 5, fill in flight");
+
+    // Double-bit error in a CLEAN way, found by a hit on another way
+    clear_errors();
+    flip_tag(set, 7, TAG_W, TAG_W + STATE_W + 1);
+    model.state[set][7] = LINE_INVALID;
+    t = read_txn(dirty_ce, 0, 0, BURST_INCR, 8'h55);
+    issue_predicted(t);
+    wait_txn(t);
+    wait_logged("tag UE in CLEAN way 7");
+    expect_error(ERR_TAG_UE, set_line(set), 7, 0, "tag UE in CLEAN way 7, fill in flight");
+    expect_counts(0, 1, "tag UE in CLEAN way 7, fill in flight");
+    if (!fill_pending(first_miss, ar_base)) tb_fail("test setup: fill ended before the last flip");
+    wait_all(group);
+    settle();
+    drain();
+    if (count_ars(ar_base, first_miss) != 1) tb_fail("second AR for the line with an MSHR");
+
+    // Every outcome seen through later requests
+    u_mem.rd_latency = 20;
+    clear_errors();
+    seq(read_txn(first_miss, 0, 1, BURST_INCR, rand_id()));
+    seq(read_txn(dirty_ue, 0, 1, BURST_INCR, rand_id()));
+    seq(read_txn(clean_ue, 1, 1, BURST_WRAP, rand_id()));
+    seq(read_txn(dirty_ce, 0, 1, BURST_INCR, rand_id()));
+    expect_counts(0, 0, "requests after the corrected and dropped entries");
+
+    // Flips swept over the cycles of one pass, check bits only so that the hint bank of a
+    // victim with a corrected entry is unchanged
+    set = set_at(31);
+    for (int k = 0; k < WAYS; k++) begin
+      if (k % 3 == 0) seq(write_txn(line_at(set, k), 0, 1, BURST_INCR, rand_id(), STRB_FULL));
+      else seq(read_txn(line_at(set, k), 0, 1, BURST_INCR, rand_id()));
+    end
+    u_mem.rd_latency = 40;
+    next_line = 16;
+    seen = '{0, 0};
+    for (int round = 0; round < 24; round++) begin
+      uncorrectable = (round % 3 == 2);
+
+      // Request: hits only under a UE, because a UE seen by a miss would move its victim
+      candidates.delete();
+      for (int w = 0; w < WAYS; w++) begin
+        if (model.state[set][w] != LINE_INVALID) candidates.push_back(w);
+      end
+      way = candidates[$urandom_range(candidates.size()-1)];
+      case (uncorrectable ? 0 : round % 4)
+        0: t = read_txn(model.tag_line[set][way], round % 2, 1, BURST_INCR, rand_id());
+        1: t = write_txn(model.tag_line[set][way], 0, 0, BURST_INCR, rand_id(), STRB_RANDOM);
+        2: t = read_txn(line_at(set, next_line++), 0, 1, BURST_INCR, rand_id());
+        default: t = write_txn(line_at(set, next_line++), 0, 1, BURST_INCR, rand_id(), STRB_FULL);
+      endcase
+
+      // Flipped way: any way for a CE, a CLEAN way other than the request's for a UE, so that
+      // dropping it loses no data
+      candidates.delete();
+      for (int w = 0; w < WAYS; w++) begin
+        if (!uncorrectable || (w != way && model.state[set][w] == LINE_CLEAN)) begin
+          candidates.push_back(w);
+        end
+      end
+      if (candidates.size() == 0) tb_fail("test setup: no CLEAN way left for a UE");
+      flipped = candidates[$urandom_range(candidates.size()-1)];
+
+      clear_errors();
+      issue_predicted(t);
+      wait_handshake(t);
+      repeat (round % 8) @(posedge clk);
+      if (uncorrectable) flip_tag(set, flipped, TAG_W + STATE_W, TAG_W + STATE_W + 3);
+      else flip_tag(set, flipped, TAG_W + STATE_W + round % TAG_CHECK_W);
+      wait_txn(t);
+      settle();
+      seq(read_txn(t.line(), 0, 0, BURST_INCR, rand_id()));
+
+      read_counts(ce, ue);
+      tb_note($sformatf(
+              "round %0d: %s in way %0d, %0d cycles after the handshake: CE %0d UE %0d",
+              round,
+              pick(
+                  uncorrectable, "UE", "CE"
+              ),
+              flipped,
+              round % 8,
+              ce,
+              ue
+              ));
+      if ((uncorrectable ? ce : ue) != 0 || (uncorrectable ? ue : ce) > 1) begin
+        tb_fail($sformatf("round %0d: CE %0d UE %0d for one flip", round, ce, ue));
+      end
+      if (uncorrectable && ue == 1) begin
+        expect_error(ERR_TAG_UE, set_line(set), flipped, 0, "swept tag UE");
+        model.state[set][flipped] = LINE_INVALID;
+        seen[1]++;
+      end
+      if (!uncorrectable && ce == 1) begin
+        expect_error(ERR_TAG_CE, set_line(set), flipped, 0, "swept tag CE");
+        seen[0]++;
+      end
+    end
+    tb_note($sformatf("swept flips seen: %0d of 16 CE, %0d of 8 UE", seen[0], seen[1]));
+    final_check(1);
+  endtask
+
+  // RANDOM ERRORS
+  // Tag CEs are injected under traffic with only their set fenced, because no other source
+  // makes a correctable event and the tag pipeline has no coincidence to lose one. Every other
+  // kind runs with the traffic paused and drained, so the UE count of the episode is exact.
+  localparam int EPISODE_TAG_CE = 0;
+  localparam int EPISODE_TAG_WINDOW = 1;
+  localparam int EPISODE_TAG_UE = 2;
+  localparam int EPISODE_DATA_CE = 3;
+  localparam int EPISODE_DATA_UE = 4;
+  localparam int EPISODE_WBQ_CE = 5;
+  localparam int EPISODE_WBQ_UE = 6;
+  localparam int EPISODE_KINDS = 7;
+
+  int unsigned wuser_beats = 0;
+  int unsigned fill_error_beats = 0;
+  int unsigned slverr_beats = 0;
+  int unsigned episode_sets = 6;
+  int unsigned episode_lines = 24;
+  int episodes_run[EPISODE_KINDS];
+  int window_outcome[3];  // row kept and flip lost, row kept and flip seen, row changed
+
+  // UE sources seen at the ports: W beats with WUSER, fill beats with an error or RUSER, and
+  // SLVERR beats on the slave R channel.
+  task watch_error_beats();
+    forever begin
+      @(posedge clk);
+      if (m_wvalid && m_wready && m_wuser != '0) wuser_beats++;
+      if (m_rvalid && m_rready && (m_rresp != RESP_OKAY || m_ruser != '0)) fill_error_beats++;
+      if (s_rvalid && s_rready && s_rresp == RESP_SLVERR) slverr_beats++;
+    end
+  endtask
+
+  function int unsigned port_ue_beats();
+    return wuser_beats + fill_error_beats + slverr_beats;
+  endfunction
+
+  function int pass_on_set(input int unsigned set);
+    foreach (u_victim.vm.passes[i]) begin
+      if (int'(line_set(u_victim.vm.passes[i].pass.line)) == int'(set)) return i;
+    end
+    return -1;
+  endfunction
+
+  function bit txn_on_set(input cml_axi_txn list[$], input int unsigned set);
+    foreach (list[i]) if (tb_set_of(list[i].line()) == set) return 1;
+    return 0;
+  endfunction
+
+  // A request, a pass or an MSHR of the set still in the slice
+  function bit set_active(input int unsigned set);
+    if (txn_on_set(u_axi.ar_queue, set) || txn_on_set(u_axi.rd_out, set) ||
+        txn_on_set(u_axi.wr_out, set))
+      return 1;
+    if (u_axi.ar_cur != null && tb_set_of(u_axi.ar_cur.line()) == set) return 1;
+    if (pass_on_set(set) >= 0) return 1;
+    for (int w = 0; w < WAYS; w++) if (u_victim.vm.reserved[set][w]) return 1;
+    return 0;
+  endfunction
+
+  task fence_set(input int unsigned set);
+    longint start;
+    fenced_set = int'(set);
+    start = cycle_count;
+    forever begin
+      @(negedge clk);
+      if (!set_active(set)) break;
+      if (cycle_count - start > 50000) tb_fail($sformatf("set %0d did not go quiet", set));
+    end
+  endtask
+
+  task pause_traffic();
+    traffic_pause = 1;
+    drain();
+  endtask
+
+  task resume_traffic();
+    traffic_pause = 0;
+    fenced_set = -1;
+  endtask
+
+  task wait_flips_taken(input int unsigned set, input int unsigned way);
+    longint start;
+    start = cycle_count;
+    while (u_victim.vm.flips[set][way] != 0) begin
+      @(posedge clk);
+      if (cycle_count - start > 2000) tb_fail($sformatf("tag flip in set %0d way %0d never read", set, way));
+    end
+  endtask
+
+  // Valid, unreserved ways of a set whose line holds no poisoned word
+  function void clean_ways(input int unsigned set, output int ways[$]);
+    line_addr_t line;
+    ways.delete();
+    for (int w = 0; w < WAYS; w++) begin
+      line = u_victim.vm.tag_line[set][w];
+      if (u_victim.vm.state[set][w] == LINE_INVALID || u_victim.vm.reserved[set][w]) continue;
+      if (!model.known(line) || model.newest(line).poison != '0) continue;
+      ways.push_back(w);
+    end
+  endfunction
+
+  function cml_axi_txn probe_txn(input int unsigned set, input bit reads_only);
+    return random_txn(line_at(set, $urandom_range(episode_lines - 1)),
+                      !reads_only && $urandom_range(1) == 1, 0, rand_id());
+  endfunction
+
+  task run_probe(input cml_axi_txn t);
+    issue(t);
+    wait_txn(t);
+  endtask
+
+  task expect_delta(input int ce_before, input int ue_before, input int ce_expected,
+                    input int ue_expected, input string what);
+    int ce;
+    int ue;
+    read_counts(ce, ue);
+    tb_note($sformatf("%s: CE +%0d UE +%0d", what, ce - ce_before, ue - ue_before));
+    if (ce - ce_before != ce_expected || (ue_expected >= 0 && ue - ue_before != ue_expected)) begin
+      tb_fail($sformatf(
+              "%s: CE +%0d UE +%0d, expected CE +%0d UE +%0d",
+              what,
+              ce - ce_before,
+              ue - ue_before,
+              ce_expected,
+              ue_expected
+              ));
+    end
+  endtask
+
+  // Tag CE under traffic. In the window variant the flip lands while a pass on the set is
+  // between its row read and its row write. It is lost when that pass changes the row, which
+  // the victim checker's copy of the row tells. Window flips use check bits of a way that is
+  // not DIRTY, so the checker, which applies a flip at the next W, predicts the same victims
+  // and hint banks either way.
+  task tag_ce_episode(input int unsigned set, input bit window);
+    cml_axi_txn t;
+    int way;
+    int flip_bit;
+    int ce0;
+    int ue0;
+    int ways[$];
+    bit in_window;
+    bit changed;
+    int ce;
+    int ue;
+    string pass_seen;
+    line_addr_t row_line[WAYS];
+    logic [1:0] row_state[WAYS];
+    string what;
+    fence_set(set);
+    read_counts(ce0, ue0);
+    if (window) begin
+      for (int w = 0; w < WAYS; w++) if (u_victim.vm.state[set][w] != LINE_DIRTY) ways.push_back(w);
+      if (ways.size() == 0) window = 0;
+    end
+    if (!window) begin
+      way = $urandom_range(WAYS - 1);
+      flip_bit = $urandom_range(TAG_ENTRY_W - 1);
+      what = $sformatf("tag CE set %0d way %0d bit %0d", set, way, flip_bit);
+      @(negedge clk);
+      if (pass_on_set(set) >= 0) tb_fail({what, ": test setup: pass in flight on a fenced set"});
+      flip_tag_now(set, way, flip_bit);
+      run_probe(probe_txn(set, 0));
+      wait_flips_taken(set, way);
+      expect_delta(ce0, ue0, 1, -1, what);
+      episodes_run[EPISODE_TAG_CE]++;
+      return;
+    end
+
+    way = ways[$urandom_range(ways.size() - 1)];
+    flip_bit = TAG_W + STATE_W + $urandom_range(TAG_CHECK_W - 1);
+    t = probe_txn(set, 0);
+    issue(t);
+    in_window = 0;
+    while (!in_window && !t.checked) begin
+      @(negedge clk);
+      in_window = pass_on_set(set) >= 0;
+    end
+    repeat ($urandom_range(2)) begin
+      if (!in_window) break;
+      @(negedge clk);
+      in_window = pass_on_set(set) >= 0;
+    end
+    for (int w = 0; w < WAYS; w++) begin
+      row_line[w]  = u_victim.vm.tag_line[set][w];
+      row_state[w] = u_victim.vm.state[set][w];
+    end
+    pass_seen = in_window ? u_victim.vm.pass_text(u_victim.vm.passes[pass_on_set(set)]) : "";
+    flip_tag_now(set, way, flip_bit);
+    changed = 0;
+    if (in_window) begin
+      while (pass_on_set(set) >= 0) @(negedge clk);
+      for (int w = 0; w < WAYS; w++) begin
+        if (u_victim.vm.tag_line[set][w] != row_line[w] || u_victim.vm.state[set][w] != row_state[w])
+          changed = 1;
+      end
+      // The checker took the flip at this W. One that may have survived is handed over again.
+      if (!changed) victim_tag_flip(set, way, flip_bit);
+    end
+    what = $sformatf(
+        "tag CE set %0d way %0d bit %0d, %s%s",
+        set,
+        way,
+        flip_bit,
+        pick(
+            in_window, pick(changed, "in a pass that changed the row", "in a pass that kept the row"),
+            "after the pass"
+        ),
+        pick(
+            in_window, {" (", pass_seen, ")"}, ""
+        )
+    );
+    wait_txn(t);
+    run_probe(probe_txn(set, 0));
+    wait_flips_taken(set, way);
+
+    // A pass that leaves the row as it was may still write it, because the specification
+    // names only the change as a reason to write.
+    read_counts(ce, ue);
+    tb_note($sformatf("%s: CE +%0d UE +%0d", what, ce - ce0, ue - ue0));
+    if (in_window && changed) expect_delta(ce0, ue0, 0, -1, what);
+    else if (!in_window) expect_delta(ce0, ue0, 1, -1, what);
+    else if (ce - ce0 > 1) tb_fail($sformatf("%s: CE +%0d, expected at most one", what, ce - ce0));
+    else window_outcome[int'(changed) * 2 + ce - ce0]++;
+    if (changed) window_outcome[2]++;
+    episodes_run[EPISODE_TAG_WINDOW]++;
+  endtask
+
+  // Tag UE on a quiet slice. A valid line is dropped without write-back, so memory, which
+  // holds no newer write-back of it, becomes the newest data.
+  task tag_ue_episode(input int unsigned set);
+    cml_axi_txn t;
+    int way;
+    int bit_a;
+    int bit_b;
+    int ce0;
+    int ue0;
+    int port0;
+    line_addr_t line;
+    bit valid;
+    string what;
+    pause_traffic();
+    reg_write(REG_ERR_INFO, 32'h1);
+    read_counts(ce0, ue0);
+    port0 = port_ue_beats();
+    way = $urandom_range(WAYS - 1);
+    bit_a = $urandom_range(TAG_ENTRY_W - 1);
+    bit_b = (bit_a + 1 + $urandom_range(TAG_ENTRY_W - 2)) % TAG_ENTRY_W;
+    valid = u_victim.vm.state[set][way] != LINE_INVALID;
+    line = u_victim.vm.tag_line[set][way];
+    what = $sformatf(
+        "tag UE set %0d way %0d bits %0d %0d (%s)",
+        set,
+        way,
+        bit_a,
+        bit_b,
+        pick(
+            valid, pick(u_victim.vm.state[set][way] == LINE_DIRTY, "DIRTY", "CLEAN"), "INVALID"
+        )
+    );
+    if (valid && model.known(line)) model.drop_line(line, u_mem.peek_data(line), u_mem.peek_poison(line));
+    @(negedge clk);
+    flip_tag_now(set, way, bit_a, bit_b);
+    if (valid && $urandom_range(1) == 1) begin
+      t = read_txn(line, $urandom_range(1), 0, BURST_INCR, rand_id());
+    end else begin
+      t = read_txn(line_at(set, $urandom_range(episode_lines - 1)), $urandom_range(1), 0,
+                   BURST_INCR, rand_id());
+    end
+    run_probe(t);
+    drain();
+    if (u_victim.vm.flips[set][way] != 0) tb_fail({what, ": flip not read by the probe"});
+    expect_delta(ce0, ue0, 0, 1 + int'(port_ue_beats() - port0), what);
+    expect_error(ERR_TAG_UE, set_line(set), way, -1, what);
+    episodes_run[EPISODE_TAG_UE]++;
+    resume_traffic();
+  endtask
+
+  // Data word of a cached line on a quiet slice. The probe reads the word or merges a partial
+  // write over it, and a set/way clean and invalidate then takes the line out, so no flipped
+  // word is left behind. One-beat reads keep the two beat banks from reporting in one cycle.
+  task data_episode(input int unsigned set, input bit uncorrectable);
+    cml_axi_txn t;
+    int ways[$];
+    int way;
+    int beat;
+    int word;
+    int bit_a;
+    int bit_b;
+    int ce0;
+    int ue0;
+    int port0;
+    int ce_expected;
+    int ue_expected;
+    bit merge;
+    bit dirty;
+    line_addr_t line;
+    string what;
+    pause_traffic();
+    clean_ways(set, ways);
+    if (ways.size() == 0) begin
+      run_probe(read_txn(line_at(set, $urandom_range(episode_lines - 1)), 0, 1, BURST_INCR,
+                         rand_id()));
+      drain();
+      clean_ways(set, ways);
+      if (ways.size() == 0) begin
+        resume_traffic();
+        return;
+      end
+    end
+    way = ways[$urandom_range(ways.size() - 1)];
+    line = u_victim.vm.tag_line[set][way];
+    beat = $urandom_range(1);
+    word = $urandom_range(WORDS_PER_BEAT - 1);
+    bit_a = $urandom_range(WORD_ECC_W - 1);
+    bit_b = uncorrectable ? (bit_a + 1 + $urandom_range(WORD_ECC_W - 2)) % WORD_ECC_W : -1;
+    merge = $urandom_range(2) == 0;
+    what = $sformatf(
+        "data %s set %0d way %0d word %0d bits %0d %0d, %s",
+        pick(
+            uncorrectable, "UE", "CE"
+        ),
+        set,
+        way,
+        WORDS_PER_BEAT * beat + word,
+        bit_a,
+        bit_b,
+        pick(
+            merge, "partial write", "read"
+        )
+    );
+    reg_write(REG_ERR_INFO, 32'h1);
+    read_counts(ce0, ue0);
+    port0 = port_ue_beats();
+    flip_data(set, way, beat, word, bit_a, bit_b);
+    if (uncorrectable) model.poison_word(line, WORDS_PER_BEAT * beat + word);
+
+    // Probe
+    if (merge) begin
+      t = write_txn(line, beat, 0, BURST_INCR, rand_id(), STRB_RANDOM);
+      t.wstrb[0][8*word+:8] = 8'($urandom_range(1, 254));
+    end else if ($urandom_range(1) == 1) begin
+      t = read_txn(line, beat, 0, BURST_INCR, rand_id());
+    end else begin
+      t = read_txn(line, $urandom_range(1), 1, BURST_WRAP, rand_id());
+    end
+    run_probe(t);
+    drain();
+    dirty = u_victim.vm.state[set][way] == LINE_DIRTY;
+
+    // Clean and invalidate. A CLEAN line leaves no copy of the error, so the model forgets it.
+    setway(set, way, 1);
+    drain();
+    if (uncorrectable && !dirty) model.drop_line(line, u_mem.peek_data(line), u_mem.peek_poison(line));
+    ce_expected = uncorrectable ? 0 : 1 + int'(dirty && !merge);
+    ue_expected = int'(uncorrectable && merge) + int'(port_ue_beats() - port0);
+    expect_delta(ce0, ue0, ce_expected, ue_expected, what);
+    expect_error(uncorrectable ? ERR_DATA_UE : ERR_DATA_CE, set_line(set), way, -1, what);
+    episodes_run[uncorrectable ? EPISODE_DATA_UE : EPISODE_DATA_CE]++;
+    resume_traffic();
+  endtask
+
+  // Write-back entry held by AW and W stalls on a quiet slice. Beat 1 is flipped because the
+  // W path may read beat 0 ahead of its handshake. A read of the line can forward from the
+  // entry before the stalls are released.
+  task wbq_episode(input int unsigned set, input bit uncorrectable);
+    cml_axi_txn t;
+    int ways[$];
+    int way;
+    int entry;
+    int word;
+    int bit_a;
+    int bit_b;
+    int ce0;
+    int ue0;
+    int port0;
+    longint start;
+    bit forward;
+    line_addr_t line;
+    string what;
+    pause_traffic();
+    clean_ways(set, ways);
+    if (ways.size() == 0) begin
+      resume_traffic();
+      return;
+    end
+    way  = ways[$urandom_range(ways.size() - 1)];
+    line = u_victim.vm.tag_line[set][way];
+    run_probe(write_txn(line, 0, 1, BURST_INCR, rand_id(), STRB_FULL));
+    drain();
+    if (u_victim.vm.tag_line[set][way] != line || u_victim.vm.state[set][way] != LINE_DIRTY) begin
+      tb_fail($sformatf("test setup: line %010h not DIRTY in set %0d way %0d", line, set, way));
+    end
+    reg_write(REG_ERR_INFO, 32'h1);
+    read_counts(ce0, ue0);
+    port0 = port_ue_beats();
+
+    // Evict into a held entry
+    u_mem.aw_stall = 1;
+    u_mem.w_stall = 1;
+    setway_start(set, way, 1);
+    start = cycle_count;
+    do begin
+      @(posedge clk);
+      entry = wbq_entry_of(model.newest(line).data);
+      if (cycle_count - start > 2000) tb_fail($sformatf("line %010h never reached the WBQ", line));
+    end while (entry < 0);
+    word = $urandom_range(WORDS_PER_BEAT - 1);
+    bit_a = $urandom_range(WORD_ECC_W - 1);
+    bit_b = uncorrectable ? (bit_a + 1 + $urandom_range(WORD_ECC_W - 2)) % WORD_ECC_W : -1;
+    forward = $urandom_range(1) == 1;
+    what = $sformatf(
+        "WBQ %s entry %0d line %010h word %0d bits %0d %0d%s",
+        pick(
+            uncorrectable, "UE", "CE"
+        ),
+        entry,
+        line,
+        WORDS_PER_BEAT + word,
+        bit_a,
+        bit_b,
+        pick(
+            forward, ", forwarded", ""
+        )
+    );
+    flip_wbq(entry, 1, word, bit_a, bit_b);
+    if (uncorrectable) model.poison_word(line, WORDS_PER_BEAT + word);
+    if (forward) run_probe(read_txn(line, $urandom_range(1), 1, BURST_WRAP, rand_id()));
+
+    u_mem.aw_stall = 0;
+    u_mem.w_stall  = 0;
+    setway_wait(set, way);
+    drain();
+    expect_delta(ce0, ue0, uncorrectable ? 0 : 1 + int'(forward),
+                 int'(uncorrectable && forward) + int'(port_ue_beats() - port0), what);
+    expect_error(uncorrectable ? ERR_WB_UE : ERR_WB_CE, line, 0, -1, what);
+    episodes_run[uncorrectable ? EPISODE_WBQ_UE : EPISODE_WBQ_CE]++;
+    resume_traffic();
+  endtask
+
+  task error_episode(input int kind);
+    int unsigned set;
+    set = set_at($urandom_range(episode_sets - 1));
+    case (kind)
+      EPISODE_TAG_CE: tag_ce_episode(set, 0);
+      EPISODE_TAG_WINDOW: tag_ce_episode(set, 1);
+      EPISODE_TAG_UE: tag_ue_episode(set);
+      EPISODE_DATA_CE: data_episode(set, 0);
+      EPISODE_DATA_UE: data_episode(set, 1);
+      EPISODE_WBQ_CE: wbq_episode(set, 0);
+      default: wbq_episode(set, 1);
+    endcase
+    fenced_set = -1;
+  endtask
+
+  task test_random_errors();
+    traffic_t cfg;
+    int kinds[$];
+    int next;
+    random_knobs(0);
+    for (int i = 0; i < 10; i++) begin
+      u_mem.inject_poison(line_at(set_at($urandom_range(5)), $urandom_range(23)),
+                          line_poison_t'($urandom()));
+      u_mem.rresp_error[line_at(set_at($urandom_range(5)), $urandom_range(23))] =
+          2'($urandom_range(1, 3));
+    end
+    cfg.requests = 1500;
+    cfg.write_pct = 50;
+    cfg.unsupported_pct = 2;
+    cfg.outstanding = 20;
+    cfg.sets = episode_sets;
+    cfg.lines_per_set = episode_lines;
+    cfg.id_pool = 8;
+
+    // Two episodes of each kind, with extra window flips, in random order
+    for (int k = 0; k < EPISODE_KINDS; k++) begin
+      kinds.push_back(k);
+      kinds.push_back(k);
+      episodes_run[k] = 0;
+    end
+    for (int i = 0; i < 6; i++) kinds.push_back(EPISODE_TAG_WINDOW);
+    kinds.shuffle();
+    next = 0;
+    traffic_done = 0;
+    fork
+      watch_error_beats();
+    join_none
+    fork
+      begin
+        random_traffic(cfg);
+        traffic_done = 1;
+      end
+      begin
+        while (u_axi.pending() == 0) @(posedge clk);
+        while (!traffic_done && next < kinds.size()) begin
+          repeat ($urandom_range(150, 900)) @(posedge clk);
+          if (!traffic_done) error_episode(kinds[next++]);
+        end
+      end
+    join
+    drain();
+    while (next < kinds.size()) error_episode(kinds[next++]);
+    tb_note($sformatf(
+            "episodes: tag CE %0d, window %0d (row changed %0d, row kept %0d with the flip seen, %0d lost), tag UE %0d, data CE %0d, data UE %0d, WBQ CE %0d, WBQ UE %0d",
+            episodes_run[EPISODE_TAG_CE],
+            episodes_run[EPISODE_TAG_WINDOW],
+            window_outcome[2],
+            window_outcome[1],
+            window_outcome[0],
+            episodes_run[EPISODE_TAG_UE],
+            episodes_run[EPISODE_DATA_CE],
+            episodes_run[EPISODE_DATA_UE],
+            episodes_run[EPISODE_WBQ_CE],
+            episodes_run[EPISODE_WBQ_UE]
+            ));
+    final_check(1);
+  endtask
+
   // DISPATCH
   task run_test(input string name);
     case (name)
@@ -3700,6 +4644,9 @@ class cml_tb_runner;
       "write_attach_then_evict": test_write_attach_then_evict();
       "back_to_back_same_line_miss": test_back_to_back_same_line_miss();
       "long_pass_slot": test_long_pass_slot();
+      "victim_ce_mid_traffic": test_victim_error_mid_traffic(0);
+      "victim_ue_mid_traffic": test_victim_error_mid_traffic(1);
+      "tag_error_mid_traffic": test_tag_error_mid_traffic();
       default: tb_fail($sformatf("unknown test %s", name));
     endcase
   endtask
