@@ -42,10 +42,69 @@ module cml_skid #(
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  // One accepted element in every four is followed until it leaves. The phase register is kept
+  // out of reset on purpose, so a proof covers every phase and each simulation run follows a
+  // random one.
+  logic             accept;
+  logic             deliver;
+  logic [      1:0] held_r;  // accepted and not yet delivered
+  logic             stall_r;
+  logic [WIDTH-1:0] stall_data_r;
+  logic [      1:0] follow_phase_r;
+  logic [      1:0] accept_number_r;
+  logic             follow_valid_r;
+  logic [WIDTH-1:0] follow_data_r;
+  logic             follow_ahead_r;  // an element in front of the followed one
+  logic             follow_start;
+  logic             follow_leave;
+
+  assign accept       = i_valid && o_ready;
+  assign deliver      = o_valid && i_ready;
+  assign follow_start = accept && accept_number_r == follow_phase_r;
+  assign follow_leave = follow_valid_r && deliver && !follow_ahead_r;
+
+  always_ff @(posedge i_clk) begin
+    follow_phase_r <= follow_phase_r;
+    stall_data_r   <= o_data;
+    if (!i_rst_n) begin
+      held_r          <= '0;
+      stall_r         <= 1'b0;
+      accept_number_r <= '0;
+      follow_valid_r  <= 1'b0;
+      follow_ahead_r  <= 1'b0;
+    end else begin
+      held_r  <= held_r + 2'(accept) - 2'(deliver);
+      stall_r <= o_valid && !i_ready;
+      if (accept) accept_number_r <= accept_number_r + 1'b1;
+      if (follow_start) begin
+        follow_valid_r <= 1'b1;
+        follow_data_r  <= i_data;
+        follow_ahead_r <= held_r - 2'(deliver) != '0;
+      end else if (follow_leave) begin
+        follow_valid_r <= 1'b0;
+      end else if (follow_valid_r && deliver) begin
+        follow_ahead_r <= 1'b0;
+      end
+    end
+  end
+
   a_hold_valid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid && !i_ready |=> o_valid);
+  assert property (@(posedge i_clk) !i_rst_n || !stall_r || o_valid);
   a_hold_data :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid && !i_ready |=> $stable(o_data));
+  assert property (@(posedge i_clk) !i_rst_n || !stall_r || o_data == stall_data_r);
+  a_no_overflow :
+  assert property (@(posedge i_clk) !i_rst_n || held_r < 2'd2 || !o_ready);
+  a_no_underflow :
+  assert property (@(posedge i_clk) !i_rst_n || !o_valid || held_r != '0);
+  a_no_bubble :
+  assert property (@(posedge i_clk) !i_rst_n || o_valid || held_r == '0);
+  a_follow_kept :
+  assert property (@(posedge i_clk) !i_rst_n || !follow_valid_r || held_r > 2'(follow_ahead_r));
+  a_follow_one :
+  assert property (@(posedge i_clk) !i_rst_n || !follow_start || !follow_valid_r || follow_leave);
+  a_data_order :
+  assert property (@(posedge i_clk)
+    !i_rst_n || !follow_valid_r || follow_ahead_r || o_data == follow_data_r);
 `endif
 
 endmodule
