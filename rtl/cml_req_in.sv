@@ -1,7 +1,9 @@
 // AXI4 slave front end, write data buffer and pass issue.
 module cml_req_in
   import cml_pkg::*;
-(
+#(
+    parameter int unsigned IDS = 1 << ID_W  // pending-miss bits of the issue stage
+) (
     input logic i_clk,
     input logic i_rst_n,
     input logic i_init_done,
@@ -250,7 +252,9 @@ module cml_req_in
   end
 
   // ISSUE STAGE
-  cml_req_issue u_issue (
+  cml_req_issue #(
+      .IDS(IDS)
+  ) u_issue (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
       .i_ar_valid        (ar_valid),
@@ -284,37 +288,125 @@ module cml_req_in
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  localparam int unsigned HOLD_W = $clog2(IDS);
+  localparam int unsigned OPEN_W = $clog2(BQ_DEPTH + 1);
+  localparam int unsigned FOLLOW_W = 4;
+
+  // Request channel history
+  logic                           ar_stall_r;
+  logic                           aw_stall_r;
+  logic                           b_stall_r;
+  logic [ID_W+ADDR_W+LEN_W+5-1:0] ar_last_r;
+  logic [ID_W+ADDR_W+LEN_W+5-1:0] aw_last_r;
+  logic [             ID_W+2-1:0] b_last_r;
+
+  always_ff @(posedge i_clk) begin
+    ar_last_r <= {i_s_arid, i_s_araddr, i_s_arlen, i_s_arsize, i_s_arburst};
+    aw_last_r <= {i_s_awid, i_s_awaddr, i_s_awlen, i_s_awsize, i_s_awburst};
+    b_last_r  <= {o_s_bid, o_s_bresp};
+    if (!i_rst_n) begin
+      ar_stall_r <= 1'b0;
+      aw_stall_r <= 1'b0;
+      b_stall_r  <= 1'b0;
+    end else begin
+      ar_stall_r <= i_s_arvalid && !o_s_arready;
+      aw_stall_r <= i_s_awvalid && !o_s_awready;
+      b_stall_r  <= o_s_bvalid && !i_s_bready;
+    end
+  end
+
+  // Writes issued and not yet answered on B, per ID
+  logic [   IDS-1:0][OPEN_W-1:0] b_open_r;
+  logic                          issue_id_tracked;
+  logic [OPEN_W-1:0]             issue_b_open;
+  logic [OPEN_W-1:0]             bid_open;
+
+  assign issue_id_tracked = 32'(o_pass.id) < IDS;
+  assign issue_b_open     = issue_id_tracked ? b_open_r[o_pass.id[HOLD_W-1:0]] : '0;
+  assign bid_open         = (32'(o_s_bid) < IDS) ? b_open_r[o_s_bid[HOLD_W-1:0]] : OPEN_W'(1);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      b_open_r <= '0;
+    end else begin
+      for (int id = 0; id < IDS; id++) begin
+        b_open_r[id] <= b_open_r[id] + OPEN_W'(write_issue && o_pass.id == axi_id_t'(id))
+            - OPEN_W'(b_pop && o_s_bid == axi_id_t'(id));
+      end
+    end
+  end
+
+  // One write in every 2**FOLLOW_W issued is followed until its B leaves, and the B responses
+  // of its ID that are ahead of it are counted down. The phase register is kept out of reset on
+  // purpose, so a proof covers every phase and each simulation run follows a random one.
+  logic    [FOLLOW_W-1:0] follow_phase_r;
+  logic    [FOLLOW_W-1:0] write_number_r;
+  logic                   follow_start;
+  logic                   follow_valid_r;
+  axi_id_t                follow_id_r;
+  logic    [         1:0] follow_resp_r;
+  logic    [  OPEN_W-1:0] follow_ahead_r;
+  logic                   follow_id_b;
+
+  assign follow_start = write_issue && issue_id_tracked && write_number_r == follow_phase_r
+      && !follow_valid_r;
+  assign follow_id_b = follow_valid_r && b_pop && o_s_bid == follow_id_r;
+
+  always_ff @(posedge i_clk) begin
+    follow_phase_r <= follow_phase_r;
+    if (!i_rst_n) begin
+      write_number_r <= '0;
+      follow_valid_r <= 1'b0;
+      follow_ahead_r <= '0;
+    end else begin
+      if (write_issue) write_number_r <= write_number_r + 1'b1;
+      if (follow_start) begin
+        follow_valid_r <= 1'b1;
+        follow_id_r    <= o_pass.id;
+        follow_resp_r  <= (o_pass.kind == PASS_WRITE_ERR) ? RESP_SLVERR : RESP_OKAY;
+        follow_ahead_r <= issue_b_open - OPEN_W'(b_pop && o_s_bid == o_pass.id);
+      end else if (follow_id_b) begin
+        if (follow_ahead_r == '0) follow_valid_r <= 1'b0;
+        else follow_ahead_r <= follow_ahead_r - 1'b1;
+      end
+    end
+  end
+
+  // Port rules
   a_no_ready_in_init :
-  assert property (@(posedge i_clk) o_s_arready || o_s_awready |-> i_rst_n && i_init_done);
+  assert property (@(posedge i_clk) !(o_s_arready || o_s_awready) || i_rst_n && i_init_done);
   a_ar_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_s_arvalid && !o_s_arready |=> i_s_arvalid
-      && $stable(
-      {i_s_arid, i_s_araddr, i_s_arlen, i_s_arsize, i_s_arburst}
-  ));
+  assert property (@(posedge i_clk)
+    !i_rst_n || !ar_stall_r
+      || i_s_arvalid && {i_s_arid, i_s_araddr, i_s_arlen, i_s_arsize, i_s_arburst} == ar_last_r);
   a_aw_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_s_awvalid && !o_s_awready |=> i_s_awvalid
-      && $stable(
-      {i_s_awid, i_s_awaddr, i_s_awlen, i_s_awsize, i_s_awburst}
-  ));
+  assert property (@(posedge i_clk)
+    !i_rst_n || !aw_stall_r
+      || i_s_awvalid && {i_s_awid, i_s_awaddr, i_s_awlen, i_s_awsize, i_s_awburst} == aw_last_r);
   a_b_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_s_bvalid && !i_s_bready |=> o_s_bvalid && $stable(
-      {o_s_bid, o_s_bresp}
-  ));
+  assert property (@(posedge i_clk)
+    !i_rst_n || !b_stall_r || o_s_bvalid && {o_s_bid, o_s_bresp} == b_last_r);
+
+  // B order per ID
+  a_b_for_open_write :
+  assert property (@(posedge i_clk) !i_rst_n || !b_pop || bid_open != '0);
+  a_b_order :
+  assert property (@(posedge i_clk)
+    !i_rst_n || !follow_id_b || follow_ahead_r != '0 || o_s_bresp == follow_resp_r);
+
+  // Queues and credits
   a_pass_slot_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pass_valid |-> i_slot_free);
+  assert property (@(posedge i_clk) !i_rst_n || !o_pass_valid || i_slot_free);
   a_b_queue_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_b_valid |-> !b_full || b_pop);
+  assert property (@(posedge i_clk) !i_rst_n || !i_b_valid || !b_full || b_pop);
   a_b_reserved :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    32'(b_reserved_r) <= BQ_DEPTH && b_count <= b_reserved_r);
+  assert property (@(posedge i_clk)
+    !i_rst_n || 32'(b_reserved_r) <= BQ_DEPTH && b_count <= b_reserved_r);
   a_b_for_issued_write :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_b_valid |-> b_reserved_r > b_count);
+  assert property (@(posedge i_clk) !i_rst_n || !i_b_valid || b_reserved_r > b_count);
   a_queue_counts :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    32'(ar_count) <= ARQ_DEPTH && 32'(aw_count) <= AWQ_DEPTH);
+  assert property (@(posedge i_clk)
+    !i_rst_n || 32'(ar_count) <= ARQ_DEPTH && 32'(aw_count) <= AWQ_DEPTH);
 `endif
 
 endmodule

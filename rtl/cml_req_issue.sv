@@ -1,7 +1,9 @@
 // Pass issue: read ID hold, ID wait buffer, round robin, holds and credits.
 module cml_req_issue
   import cml_pkg::*;
-(
+#(
+    parameter int unsigned IDS = 1 << ID_W  // pending-miss bits, indexed by the low ID bits
+) (
     input logic i_clk,
     input logic i_rst_n,
 
@@ -41,7 +43,7 @@ module cml_req_issue
     input logic            i_b_credit
 );
 
-  localparam int unsigned IDS = 1 << ID_W;
+  localparam int unsigned HOLD_W = $clog2(IDS);
   localparam int unsigned WAIT_W = $clog2(ID_WAIT_DEPTH);
   localparam int unsigned BUSY_W = $clog2(BUSY_SLOTS + 1);
   localparam int unsigned SOURCES = 4;
@@ -77,8 +79,8 @@ module cml_req_issue
   // Release comes first so that a set for a newer read wins over a release for an older one.
   always_comb begin
     pending_nxt = pending_r;
-    if (i_id_release_valid) pending_nxt[i_id_release_id] = 1'b0;
-    if (i_rd_miss_valid) pending_nxt[i_rd_miss_id] = 1'b1;
+    if (i_id_release_valid) pending_nxt[i_id_release_id[HOLD_W-1:0]] = 1'b0;
+    if (i_rd_miss_valid) pending_nxt[i_rd_miss_id[HOLD_W-1:0]] = 1'b1;
   end
 
   always_ff @(posedge i_clk) begin
@@ -109,7 +111,7 @@ module cml_req_issue
   always_comb begin
     wait_has_ar_id = 1'b0;
     for (int entry = 0; entry < ID_WAIT_DEPTH; entry++) begin
-      wait_pending[entry] = pending_r[wait_entry_r[entry].id];
+      wait_pending[entry] = pending_r[wait_entry_r[entry].id[HOLD_W-1:0]];
       wait_ready[entry]   = wait_valid_r[entry] && !wait_pending[entry];
       if (wait_valid_r[entry] && wait_entry_r[entry].id == i_ar_pass.id) wait_has_ar_id = 1'b1;
     end
@@ -126,7 +128,7 @@ module cml_req_issue
   logic ar_blocked;
   logic ar_ready;
 
-  assign ar_blocked = pending_r[i_ar_pass.id] || wait_has_ar_id;
+  assign ar_blocked = pending_r[i_ar_pass.id[HOLD_W-1:0]] || wait_has_ar_id;
   assign ar_ready   = i_ar_valid && !ar_blocked;
   assign divert     = i_ar_valid && ar_blocked && !wait_full;
 
@@ -308,6 +310,25 @@ module cml_req_issue
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  localparam int unsigned HELD_W = $clog2(ID_WAIT_DEPTH + 2);
+  localparam int unsigned FOLLOW_W = 4;
+
+  function automatic logic is_read_pass(input pass_kind_e kind);
+    return kind inside {PASS_READ, PASS_READ_ERR};
+  endfunction
+
+  // A read's request fields, the part that tells two reads of one ID apart
+  function automatic pass_t read_fields(input pass_kind_e kind, input line_addr_t line,
+                                        input burst_t burst);
+    pass_t fields;
+    fields       = '0;
+    fields.kind  = kind;
+    fields.line  = line;
+    fields.burst = burst;
+    return fields;
+  endfunction
+
+  // Issue phase
   logic phase_known_r;  // set by the first free slot
 
   always_ff @(posedge i_clk) begin
@@ -315,6 +336,126 @@ module cml_req_issue
     else if (i_slot_free) phase_known_r <= 1'b1;
   end
 
+  // Read at T1 and reads waiting on a miss
+  logic              read_issue;
+  logic              t1_read_r;
+  axi_id_t           t1_id_r;
+  logic    [IDS-1:0] miss_wait_r;
+
+  assign read_issue = o_pass_valid && is_read_pass(o_pass.kind);
+
+  always_ff @(posedge i_clk) begin
+    t1_id_r <= o_pass.id;
+    if (!i_rst_n) begin
+      t1_read_r   <= 1'b0;
+      miss_wait_r <= '0;
+    end else begin
+      t1_read_r <= read_issue;
+      if (i_id_release_valid) miss_wait_r[i_id_release_id[HOLD_W-1:0]] <= 1'b0;
+      if (i_rd_miss_valid) miss_wait_r[i_rd_miss_id[HOLD_W-1:0]] <= 1'b1;
+    end
+  end
+
+  // Reads taken from the AR queue and not yet issued, per ID
+  logic                          direct_issue;
+  logic [   IDS-1:0][HELD_W-1:0] held_reads_r;
+  logic [HELD_W-1:0]             ar_held_reads;  // of the AR head's ID
+  logic                          ar_id_tracked;
+
+  assign direct_issue  = o_ar_pop && !divert;
+  assign ar_id_tracked = 32'(i_ar_pass.id) < IDS;
+  assign ar_held_reads = ar_id_tracked ? held_reads_r[i_ar_pass.id[HOLD_W-1:0]] : '0;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int id = 0; id < IDS; id++) held_reads_r[id] <= '0;
+    end else begin
+      for (int id = 0; id < IDS; id++) begin
+        held_reads_r[id] <= held_reads_r[id]
+            + HELD_W'(divert && i_ar_pass.id == axi_id_t'(id))
+            - HELD_W'(read_issue && !direct_issue && o_pass.id == axi_id_t'(id));
+      end
+    end
+  end
+
+  // One read in every 2**FOLLOW_W taken from the AR queue is followed until it issues, and the
+  // reads of its ID that were ahead of it are counted down. The phase register is kept out of
+  // reset on purpose, so a proof covers every phase and each simulation run follows a random
+  // one.
+  logic    [FOLLOW_W-1:0] follow_phase_r;
+  logic    [FOLLOW_W-1:0] arrival_number_r;
+  logic                   follow_start;
+  logic                   follow_valid_r;
+  axi_id_t                follow_id_r;
+  pass_t                  follow_fields_r;
+  pass_t                  issue_fields;
+  logic    [  HELD_W-1:0] follow_ahead_r;
+  logic                   follow_id_issue;
+  logic                   same_id_issue;
+
+  assign issue_fields = read_fields(o_pass.kind, o_pass.line, o_pass.burst);
+  assign follow_start = o_ar_pop && ar_id_tracked && arrival_number_r == follow_phase_r
+      && !follow_valid_r;
+  assign follow_id_issue = follow_valid_r && read_issue && o_pass.id == follow_id_r;
+  assign same_id_issue = read_issue && !direct_issue && o_pass.id == i_ar_pass.id;
+
+  always_ff @(posedge i_clk) begin
+    follow_phase_r <= follow_phase_r;
+    if (!i_rst_n) begin
+      arrival_number_r <= '0;
+      follow_valid_r   <= 1'b0;
+      follow_ahead_r   <= '0;
+    end else begin
+      if (o_ar_pop) arrival_number_r <= arrival_number_r + 1'b1;
+      if (follow_start && divert) begin
+        follow_valid_r  <= 1'b1;
+        follow_id_r     <= i_ar_pass.id;
+        follow_fields_r <= read_fields(i_ar_pass.kind, i_ar_pass.line, i_ar_pass.burst);
+        follow_ahead_r  <= ar_held_reads - HELD_W'(same_id_issue);
+      end else if (follow_id_issue) begin
+        if (follow_ahead_r == '0) follow_valid_r <= 1'b0;
+        else follow_ahead_r <= follow_ahead_r - 1'b1;
+      end
+    end
+  end
+
+  // Wait entries per ID, and the place of the followed read among them
+  logic              held_reads_match;
+  logic              follow_found;
+  logic [HELD_W-1:0] follow_older;
+
+  always_comb begin
+    held_reads_match = 1'b1;
+    for (int id = 0; id < IDS; id++) begin
+      logic [HELD_W-1:0] entries;
+      entries = '0;
+      for (int entry = 0; entry < ID_WAIT_DEPTH; entry++) begin
+        if (wait_valid_r[entry] && wait_entry_r[entry].id == axi_id_t'(id)) begin
+          entries = entries + 1'b1;
+        end
+      end
+      if (entries != held_reads_r[id]) held_reads_match = 1'b0;
+    end
+  end
+
+  always_comb begin
+    follow_found = 1'b0;
+    follow_older = '0;
+    for (int entry = 0; entry < ID_WAIT_DEPTH; entry++) begin
+      if (wait_valid_r[entry] && wait_entry_r[entry].id == follow_id_r) begin
+        if (follow_older == follow_ahead_r) begin
+          follow_found = read_fields(
+            wait_entry_r[entry].error ? PASS_READ_ERR : PASS_READ,
+            wait_entry_r[entry].line,
+            wait_entry_r[entry].burst
+          ) == follow_fields_r;
+        end
+        follow_older = follow_older + 1'b1;
+      end
+    end
+  end
+
+  // Candidate and wait buffer
   logic older_same_id;
 
   always_comb begin
@@ -327,43 +468,89 @@ module cml_req_issue
     end
   end
 
-  a_wait_id_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) wait_remove |-> !older_same_id);
+  // Sets held by passes in flight and by an MSHR completion
+  logic issue_set_held;
+
+  always_comb begin
+    issue_set_held = i_stream_valid && i_stream_set == line_set(o_pass.line);
+    for (int slot = 0; slot < BUSY_SLOTS; slot++) begin
+      if (i_busy_valid[slot] && i_busy_set[slot] == line_set(o_pass.line)) issue_set_held = 1'b1;
+    end
+  end
+
+  // Maintenance request history
+  logic       maint_waiting_r;
+  maint_req_t maint_last_r;
+
+  always_ff @(posedge i_clk) begin
+    maint_last_r <= i_maint;
+    if (!i_rst_n) maint_waiting_r <= 1'b0;
+    else maint_waiting_r <= i_maint_valid && !o_maint_accept;
+  end
+
+  // Read order and holds
+  a_read_id_hold :
+  assert property (@(posedge i_clk)
+    !i_rst_n || !read_issue
+      || !(t1_read_r && t1_id_r == o_pass.id) && !miss_wait_r[o_pass.id[HOLD_W-1:0]]);
+  a_read_order_direct :
+  assert property (@(posedge i_clk)
+    !i_rst_n || !(follow_start && direct_issue) || ar_held_reads == '0);
+  a_read_order_waited :
+  assert property (@(posedge i_clk)
+    !i_rst_n || !follow_id_issue || follow_ahead_r != '0 || issue_fields == follow_fields_r);
+  a_set_hold :
+  assert property (@(posedge i_clk) !i_rst_n || !o_pass_valid || !issue_set_held);
   a_pass_slot_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pass_valid |-> i_slot_free);
-  a_slot_phase :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_slot_free && phase_known_r |-> !odd_r);
-  a_miss_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_rd_miss_valid |-> !pending_r[i_rd_miss_id]);
-  a_release_pending :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_id_release_valid |-> pending_r[i_id_release_id]);
+  assert property (@(posedge i_clk) !i_rst_n || !o_pass_valid || i_slot_free);
+
+  // Issue stage state
+  a_pending_reads :
+  assert property (@(posedge i_clk) !i_rst_n || pending_r == miss_wait_r);
+  a_held_reads_match :
+  assert property (@(posedge i_clk) !i_rst_n || held_reads_match);
+  a_follow_waiting :
+  assert property (@(posedge i_clk)
+    !i_rst_n || !follow_valid_r || follow_found && 32'(follow_id_r) < IDS);
+  a_wait_id_order :
+  assert property (@(posedge i_clk) !i_rst_n || !wait_remove || !older_same_id);
   a_wait_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) divert |-> !wait_full);
+  assert property (@(posedge i_clk) !i_rst_n || !divert || !wait_full);
   a_wait_contiguous :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (wait_valid_r & (wait_valid_r + 1'b1)) == '0);
+  assert property (@(posedge i_clk) !i_rst_n || (wait_valid_r & (wait_valid_r + 1'b1)) == '0);
   a_wait_remove_valid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    wait_remove |-> wait_valid_r[cand_wait_idx_r]);
+  assert property (@(posedge i_clk) !i_rst_n || !wait_remove || wait_valid_r[cand_wait_idx_r]);
   a_ar_issue_or_divert :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !(divert && pass_issue && cand_source_r == SRC_AR));
+  assert property (@(posedge i_clk) !i_rst_n || !(divert && pass_issue && cand_source_r == SRC_AR));
+  a_held_reads :
+  assert property (@(posedge i_clk) !i_rst_n || !divert || 32'(ar_held_reads) < ID_WAIT_DEPTH);
+
+  // Neighbour rules
+  a_slot_phase :
+  assert property (@(posedge i_clk) !i_rst_n || !(i_slot_free && phase_known_r) || !odd_r);
+  a_miss_at_t1 :
+  assert property (@(posedge i_clk)
+    !i_rst_n || !i_rd_miss_valid || t1_read_r && t1_id_r == i_rd_miss_id);
+  a_miss_once :
+  assert property (@(posedge i_clk)
+    !i_rst_n || !i_rd_miss_valid || !pending_r[i_rd_miss_id[HOLD_W-1:0]]);
+  a_release_pending :
+  assert property (@(posedge i_clk)
+    !i_rst_n || !i_id_release_valid || pending_r[i_id_release_id[HOLD_W-1:0]]);
   a_ar_cand_is_head :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    check_cycle && cand_source_r == SRC_AR |-> i_ar_valid && i_ar_pass == cand_pass_r);
+  assert property (@(posedge i_clk)
+    !i_rst_n || !(check_cycle && cand_source_r == SRC_AR)
+      || i_ar_valid && i_ar_pass == cand_pass_r);
   a_aw_cand_is_head :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    check_cycle && cand_source_r == SRC_AW |-> i_aw_valid && i_aw_pass == cand_pass_r);
+  assert property (@(posedge i_clk)
+    !i_rst_n || !(check_cycle && cand_source_r == SRC_AW)
+      || i_aw_valid && i_aw_pass == cand_pass_r);
   a_maint_cand_valid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    check_cycle && cand_source_r == SRC_MAINT |-> i_maint_valid);
+  assert property (@(posedge i_clk)
+    !i_rst_n || !(check_cycle && cand_source_r == SRC_MAINT) || i_maint_valid);
   a_maint_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_maint_valid && !o_maint_accept |=> i_maint_valid && $stable(
-      i_maint
-  ));
+  assert property (@(posedge i_clk)
+    !i_rst_n || !maint_waiting_r || i_maint_valid && i_maint == maint_last_r);
 `endif
 
 endmodule
