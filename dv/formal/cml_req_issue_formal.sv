@@ -1,0 +1,213 @@
+// Formal harness of the pass issue stage.
+module cml_req_issue_formal
+  import cml_pkg::*;
+#(
+    parameter int unsigned IDS = 4
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // SOURCES
+    input logic                     i_ar_valid,
+    input logic                     i_ar_error,
+    input logic   [$clog2(IDS)-1:0] i_ar_id,
+    input logic                     i_ar_set,
+    input logic   [            1:0] i_ar_tag,
+    input burst_t                   i_ar_burst,
+    input logic                     i_aw_valid,
+    input logic                     i_aw_error,
+    input logic   [$clog2(IDS)-1:0] i_aw_id,
+    input logic                     i_aw_set,
+    input logic                     i_aw_full_line,
+    input logic                     i_maint_valid,
+    input logic                     i_maint_invalidate,
+    input logic                     i_maint_set,
+
+    // PIPELINE
+    input logic                   i_slot_open,
+    input logic [ BUSY_SLOTS-1:0] i_busy_valid,
+    input logic [ BUSY_SLOTS-1:0] i_busy_set,
+    input logic                   i_stream_valid,
+    input logic                   i_stream_set,
+    input logic                   i_merge_full,
+    input logic                   i_set_full,
+    input logic                   i_miss,
+    input logic                   i_release,
+    input logic [$clog2(IDS)-1:0] i_release_id,
+    input logic [       MSHR_W:0] i_mshr_free,
+    input logic [        WBQ_W:0] i_wbq_free,
+    input logic [        OPQ_W:0] i_opq_free,
+    input logic                   i_b_credit
+);
+
+  localparam int unsigned ID_INDEX_W = $clog2(IDS);
+
+  // Lines of two sets and four tags
+  function automatic line_addr_t make_test_line(input logic set, input logic [1:0] tag);
+    line_addr_t line;
+    line = '0;
+    line[INDEX_POS] = set;
+    line[INDEX_POS+SET_W+:2] = tag;
+    return line;
+  endfunction
+
+  function automatic set_t make_test_set(input logic set);
+    set_t value;
+    value = '0;
+    value[0] = set;
+    return value;
+  endfunction
+
+  pass_t                       ar_pass;
+  pass_t                       aw_pass;
+  maint_req_t                  maint;
+  logic                        ar_pop;
+  logic                        aw_pop;
+  logic                        maint_accept;
+  logic                        slot_free;
+  logic                        pass_valid;
+  pass_t                       pass;
+  set_t       [BUSY_SLOTS-1:0] busy_set;
+  line_addr_t                  check_line;
+  logic                        rd_miss_valid;
+  axi_id_t                     rd_miss_id;
+
+  always_comb begin
+    ar_pass                 = '0;
+    ar_pass.kind            = i_ar_error ? PASS_READ_ERR : PASS_READ;
+    ar_pass.line            = make_test_line(i_ar_set, i_ar_tag);
+    ar_pass.id              = axi_id_t'(i_ar_id);
+    ar_pass.burst           = i_ar_burst;
+
+    aw_pass                 = '0;
+    aw_pass.kind            = i_aw_error ? PASS_WRITE_ERR : PASS_WRITE;
+    aw_pass.line            = make_test_line(i_aw_set, 2'd0);
+    aw_pass.id              = axi_id_t'(i_aw_id);
+    aw_pass.burst.two_beats = 1'b1;
+    aw_pass.burst.len       = LEN_W'(1);
+    aw_pass.full_line       = i_aw_full_line && !i_aw_error;
+
+    maint                   = '0;
+    maint.invalidate        = i_maint_invalidate;
+    maint.set               = make_test_set(i_maint_set);
+
+    for (int slot = 0; slot < BUSY_SLOTS; slot++) busy_set[slot] = make_test_set(i_busy_set[slot]);
+  end
+
+  cml_req_issue #(
+      .IDS(IDS)
+  ) u_dut (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_ar_valid        (i_ar_valid),
+      .i_ar_pass         (ar_pass),
+      .o_ar_pop          (ar_pop),
+      .i_aw_valid        (i_aw_valid),
+      .i_aw_pass         (aw_pass),
+      .o_aw_pop          (aw_pop),
+      .i_maint_valid     (i_maint_valid),
+      .i_maint           (maint),
+      .o_maint_accept    (maint_accept),
+      .i_slot_free       (slot_free),
+      .o_pass_valid      (pass_valid),
+      .o_pass            (pass),
+      .i_busy_valid      (i_busy_valid),
+      .i_busy_set        (busy_set),
+      .i_stream_valid    (i_stream_valid),
+      .i_stream_set      (make_test_set(i_stream_set)),
+      .o_mshr_check_line (check_line),
+      .i_mshr_merge_full (i_merge_full),
+      .i_mshr_set_full   (i_set_full),
+      .i_rd_miss_valid   (rd_miss_valid),
+      .i_rd_miss_id      (rd_miss_id),
+      .i_id_release_valid(i_release),
+      .i_id_release_id   (axi_id_t'(i_release_id)),
+      .i_mshr_free       (i_mshr_free),
+      .i_wbq_free        (i_wbq_free),
+      .i_opq_free        (i_opq_free),
+      .i_b_credit        (i_b_credit)
+  );
+
+  // RESET
+  logic started_r = 1'b0;
+
+  always_ff @(posedge i_clk) started_r <= 1'b1;
+
+  assume property (@(posedge i_clk) started_r || !i_rst_n);
+
+  // QUEUE HEADS
+  // A head keeps its fields until it is popped.
+  logic       ar_waiting_r;
+  pass_t      ar_last_r;
+  logic       aw_waiting_r;
+  pass_t      aw_last_r;
+  logic       maint_waiting_r;
+  maint_req_t maint_last_r;
+
+  always_ff @(posedge i_clk) begin
+    ar_last_r    <= ar_pass;
+    aw_last_r    <= aw_pass;
+    maint_last_r <= maint;
+    if (!i_rst_n) begin
+      ar_waiting_r    <= 1'b0;
+      aw_waiting_r    <= 1'b0;
+      maint_waiting_r <= 1'b0;
+    end else begin
+      ar_waiting_r    <= i_ar_valid && !ar_pop;
+      aw_waiting_r    <= i_aw_valid && !aw_pop;
+      maint_waiting_r <= i_maint_valid && !maint_accept;
+    end
+  end
+
+  assume property (@(posedge i_clk)
+    !i_rst_n || !ar_waiting_r || i_ar_valid && ar_pass == ar_last_r);
+  assume property (@(posedge i_clk)
+    !i_rst_n || !aw_waiting_r || i_aw_valid && aw_pass == aw_last_r);
+  assume property (@(posedge i_clk)
+    !i_rst_n || !maint_waiting_r || i_maint_valid && maint == maint_last_r);
+
+  // TAG PIPELINE
+  // Slots open in even cycles of the unit's own phase. A read can miss at T1, the cycle after
+  // its issue, and its ID is released later by the MSHR that took it.
+  logic    t1_read_r;
+  axi_id_t t1_id_r;
+
+  assign slot_free     = !u_dut.odd_r && i_slot_open;
+  assign rd_miss_valid = t1_read_r && i_miss;
+  assign rd_miss_id    = t1_id_r;
+
+  always_ff @(posedge i_clk) begin
+    t1_id_r <= pass.id;
+    if (!i_rst_n) t1_read_r <= 1'b0;
+    else t1_read_r <= pass_valid && pass.kind inside {PASS_READ, PASS_READ_ERR};
+  end
+
+  assume property (@(posedge i_clk) !i_rst_n || !i_release || u_dut.pending_r[i_release_id]);
+
+  // REACHABILITY
+  c_wait_full_held :
+  cover property (@(posedge i_clk) i_rst_n && u_dut.wait_full && i_ar_valid && u_dut.ar_blocked);
+  c_wait_overtaken :
+  cover property (@(posedge i_clk) i_rst_n && u_dut.wait_remove && u_dut.cand_wait_idx_r != '0);
+  c_follow_behind_two :
+  cover property (@(posedge i_clk)
+    i_rst_n && u_dut.follow_start && u_dut.divert && u_dut.held_reads_r[i_ar_id] == 3'd2);
+  c_follow_issued :
+  cover property (@(posedge i_clk)
+    i_rst_n && u_dut.follow_id_issue && u_dut.follow_ahead_r == '0 && u_dut.wait_remove);
+  c_issue_after_release :
+  cover property (@(posedge i_clk)
+    i_rst_n && pass_valid && pass.kind == PASS_READ && u_dut.cand_source_r == 2'd1
+      && !u_dut.pending_r[pass.id[ID_INDEX_W-1:0]] && u_dut.miss_wait_r == '0);
+  c_set_held :
+  cover property (@(posedge i_clk)
+    i_rst_n && u_dut.check_cycle && slot_free && u_dut.set_hold && !i_stream_valid);
+  c_stream_held :
+  cover property (@(posedge i_clk)
+    i_rst_n && u_dut.check_cycle && slot_free && u_dut.set_hold && i_busy_valid == '0);
+  c_write_issue :
+  cover property (@(posedge i_clk) i_rst_n && aw_pop);
+  c_maint_issue :
+  cover property (@(posedge i_clk) i_rst_n && maint_accept);
+
+endmodule
