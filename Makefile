@@ -5,7 +5,7 @@ BUILD ?= build
 JOBS ?= $(shell nproc)
 BUILDS := rtl/cml_llc.f rtl/cml_llc_layout.f
 
-.PHONY: all lint test elab coverage formal mutants bank_full model synth clean
+.PHONY: all lint test elab coverage formal mutants bank_full model synth pnr netlist clean
 
 all: lint test elab
 
@@ -41,10 +41,22 @@ elab:
 mutants:
 	python3 scripts/mutants_run.py --jobs $(JOBS) --build $(BUILD)/mutants
 
+# FORMAL PROOFS
+# Every task of every dv/formal/*.sby, run in parallel, each within its own time limit.
+formal:
+	FORMAL_BUILD=$(BUILD)/formal FORMAL_JOBS=$(JOBS) bash scripts/formal.sh
+
 # BANK PARALLELISM FIGURE OF THE 2 MIB BUILD
 # The 2 MiB run takes about two minutes, so it stays out of the per-landing test target.
 bank_full:
 	python3 scripts/run_tests.py --jobs $(JOBS) --build $(BUILD)/bank_full --kinds bank-full
+
+# BANK FIGURE AGAINST THE PEER WRITE RATE
+# Fixed peer rates and the search for the highest rate with no full controller queue take
+# ten to twenty simulations, so this stays out of CI.
+.PHONY: bank_rates
+bank_rates:
+	python3 scripts/bank_rates.py --jobs $(JOBS) --build $(BUILD)/bank_rates
 
 # COVERAGE
 coverage:
@@ -57,6 +69,15 @@ model:
 # SYNTHESIS OF THE FULL BUILD
 synth:
 	bash scripts/synth.sh $(BUILD)/synth
+
+# LAYOUT OF THE 256 KIB BUILD, UNIT BY UNIT
+pnr:
+	bash scripts/pnr.sh $(BUILD)/pnr
+
+# GATE-LEVEL TEST OF THE 256 KIB BUILD
+# Synthesis and the Icarus run take about ten minutes, so this stays out of CI.
+netlist:
+	bash scripts/netlist.sh $(BUILD)/netlist
 
 clean:
 	rm -rf $(BUILD)
