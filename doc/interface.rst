@@ -864,6 +864,15 @@ stored with a fixed code that always decodes as uncorrectable.
        reports failure.
      - ``ERR_WB_RESP``
 
+A victim read copies the stored words with their check bits into the WBQ and logs nothing.
+An error in victim data is found and logged by the WBQ when it sends the word on W or forwards
+it to a fill.
+
+A double-bit error in the entry of a reserved way is handled like any other, so the entry is
+written back INVALID, unless the same pass rewrites it (a write attaching to the way's MSHR
+marks it DIRTY again with the MSHR's line). The MSHR still serves its waiting requests. Once it
+finishes, the line is not found, and later requests for it miss.
+
 An event covers one pass (tag), one beat (data and write-back) or one fill beat. It is
 uncorrectable when any word it covers is, and a fill beat with both a response error and RUSER
 bits gives ``ERR_FILL_RESP``. Correctable kinds are ``ERR_TAG_CE``, ``ERR_DATA_CE`` and
@@ -1346,7 +1355,9 @@ instance. Every array below is a ``memory`` array of ``cml_sram_1p`` in the inst
      - write-back entry (AWID)
      - as the data beat
 
-A flip is seen by the next read of that word. One flipped bit in a tag entry or data word is a
+A flip is seen by the next read of that word. A pass writes back the whole tag row it read
+whenever the row changes, so a flip that lands in a tag row between a pass's read at I and its
+write at W is lost when that pass writes the row, and no event is logged for it. One flipped bit in a tag entry or data word is a
 correctable error, two are uncorrectable. The way that holds a line is visible at the ports
 only through the victim rule, so tests that target a line's entry first place the line in a
 known way (for example the first allocation in an empty set takes way 0).

@@ -634,10 +634,121 @@ Flows
      - One-line RTL faults from the mutant table in ``dv/mutants/table.tsv``, each applied to
        a copy of the RTL and run against the test named in its row.
    * - ``make formal``
-     - SymbiYosys proofs in ``dv/formal``.
+     - ``scripts/formal.sh`` runs every task of every ``dv/formal/*.sby`` in parallel (up to
+       ``JOBS``), each with a 300 s wall-clock limit, and prints one line per task with its
+       mode, depth or "unbounded", result and run time, then "N proved, M failed". A failed
+       assertion, an unreached cover, an undecided or timed-out proof, a model without
+       properties, a missing tool or solver and an unparsed status all fail the target.
    * - ``make model``
      - The two Murphi protocol models with Rumur, outside CI (see the protocol models
        document).
    * - ``make synth``
      - The 2 MiB build: area per hierarchy for the 4% target and worst setup slack at
        400 MHz, slow corner, before placement (DR11, DR14).
+
+Formal proofs
+-------------
+
+Each unit with ordering or ownership rules is proved with SymbiYosys on a harness
+(``dv/formal/<unit>_formal.sv``) around the real unit. The properties themselves are the
+concurrent assertions at the end of each module. Each is one expression over the unit's signals
+and helper registers of its assertion section, so the same assertion runs in every Verilator
+test and in the proof. The harness holds only the environment, as assumptions, and the covers.
+
+- The proofs read the RTL with ``read_slang --no-synthesis-define``. Without it Yosys defines
+  ``SYNTHESIS`` and drops every assertion section without a message.
+- Proofs run at the smallest sizes at which requests collide, through parameters of the same
+  RTL: four IDs (``IDS`` of ``cml_req_in`` and ``cml_req_issue``), lines of two sets and four
+  tags, 2-bit FIFO data, and FIFO depths 1, 3, 4 and 8.
+- An order assertion follows one element from the moment it enters until it leaves and
+  counts the elements of its ID ahead of it. A phase register, left out of reset, picks one
+  element in every period, a power of two above the depth for ``cml_fifo`` and ``cml_skid``
+  and 16 for the reads and writes of the front end. A proof covers every phase, and a
+  simulation run follows a random one. The first element of the chosen phase is always followed, so a
+  proof finds a fault that needs fewer arrivals than the period.
+- Every ``.sby`` file has a cover task whose covers show that the cases the properties are
+  about (full queues, reads that wait behind two of their ID, SLVERR among OKAY responses of
+  one ID) are reached. An unreached cover fails the run.
+
+The results and wall-clock seconds below are from one ``make formal`` with ``JOBS=8``, in
+which all tasks of the repository ran side by side. The cover tasks of these units are not
+listed. They all passed, in 5 to 30 s. The whole run took 4 min 40 s.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 13 27 16 12
+
+   * - Property
+     - Unit
+     - Assertions
+     - Result
+     - Time (s)
+   * - No overflow or underflow, count in range
+     - ``cml_fifo``
+     - ``a_no_overflow``, ``a_no_underflow``, ``a_count_range``
+     - Proved at depths 1, 3, 4 and 8
+     - 7, 10, 19, 100
+   * - Data leaves in order, nothing lost
+     - ``cml_fifo``
+     - ``a_data_order``, ``a_follow_kept``, ``a_follow_one``, ``a_pointers``
+     - Proved at depths 1, 3, 4 and 8
+     - same run
+   * - No overflow or underflow, no bubble
+     - ``cml_skid``
+     - ``a_no_overflow``, ``a_no_underflow``, ``a_no_bubble``
+     - Proved
+     - 5
+   * - Data leaves in order and holds while stalled
+     - ``cml_skid``
+     - ``a_data_order``, ``a_follow_kept``, ``a_hold_valid``, ``a_hold_data``
+     - Proved
+     - same run
+   * - A read is not issued while an older read of its ID is before T1 or waits on a miss
+     - ``cml_req_issue``
+     - ``a_read_id_hold``, ``a_pending_reads``
+     - Proved
+     - 21
+   * - Reads of one ID issue in AR order
+     - ``cml_req_issue``
+     - ``a_read_order_direct``, ``a_read_order_waited``, ``a_wait_id_order``
+     - Proved
+     - same run
+   * - No pass issues to a set held by a pass in flight or an MSHR completion
+     - ``cml_req_issue``
+     - ``a_set_hold``
+     - Proved
+     - same run
+   * - B responses of one ID leave in issue order, and no B leaves without an open write
+     - ``cml_req_in``
+     - ``a_b_order``, ``a_b_for_open_write``
+     - Bounded, depth 12
+     - 77
+   * - The issue stage rules above, inside the front end with its real queues
+     - ``cml_req_in``
+     - every assertion of ``cml_req_issue`` and ``cml_fifo``
+     - Bounded, depth 12
+     - same run
+
+The proofs of ``cml_fifo`` and ``cml_skid`` use abc pdr, and the issue stage closes by
+k-induction at depth 8. The proof of ``cml_req_in`` is bounded at 12 cycles after reset, which
+is enough for about five passes and for two writes of one ID to return B behind a full B
+queue. Its k-induction did not finish within the 300 s limit, so it runs as a bounded check.
+
+Environment limits
+~~~~~~~~~~~~~~~~~~
+
+The assumptions exclude only what the neighbours of each unit never do.
+
+- ``cml_fifo``: the user never pushes a full FIFO without a pop and never pops an empty one.
+- ``cml_skid``: none beyond the reset in the first cycle.
+- ``cml_req_issue``: a queue head and a maintenance request keep their fields until taken.
+  Slots open only in even cycles of the stage's own phase. A miss is reported only at T1 of
+  the read issued in the cycle before, and a release only for an ID whose miss is pending.
+  Busy and stream sets, merge-full, set-full and all credit counts are free inputs.
+- ``cml_req_in``: the AXI4 master holds AR and AW until they are accepted, and the
+  initialization flag stays set once set. The write data buffer is a black box whose oldest
+  complete burst stays offered until the AW queue takes it, so W data and the buffer's read
+  port are outside this proof. The tag pipeline returns one B per write at W in pass order,
+  OKAY for a supported write and SLVERR for an unsupported one, and keeps at most two writes
+  in flight.
+
