@@ -6,8 +6,9 @@ the units with the hardest internal rules also get testbenches of their own. The
 every top-level test are written from the slice interface specification, without reading the
 RTL. Where a test and the RTL disagree, the specification decides which one is fixed.
 
-This document is the plan. It records no results, and a test named here exists only once it
-is in the repository. Results, missed targets and failing tests are recorded with the results.
+This document is the plan. A test named here exists only once it is in the repository. Its
+only results are the formal proof table, because the depth and time of a proof are part of
+what it shows. Other results, missed targets and failing tests are recorded with the results.
 
 Testbench
 ---------
@@ -39,10 +40,13 @@ with ``+seed=<n>``. Most tests run on the layout build (256 sets), where initial
    * - APB master
      - Register reads and writes, maintenance operations, interrupt handling.
    * - Reference model
-     - Holds memory contents and the cache's tag, state, RRPV, MRU and tracker state. It
-       predicts every response, the acceptable range of read data (the prefix rule of the
-       specification), write-back data, hint banks and, where the specification makes them
-       exact, victims.
+     - Holds memory contents and its own copy of the tag, state, RRPV, MRU, reserved-way and
+       tracker state. It predicts every response and the acceptable range of read data (the
+       prefix rule of the specification). It learns pass order and MSHR completions from unit
+       boundaries inside the slice (the pass entering the tag pipeline, the completion claim
+       and ops of the MSHRs) and the tracker inputs from the ports. From these and the
+       documented pipeline timing it predicts every victim way, write-back line and data, and
+       hint bank with its cycle. A mismatch fails the test.
    * - Port checkers
      - AXI4 and APB protocol rules on every port, per-ID order, no R interleaving, the
        master-side rules of the specification (one AR per ARID, no two ARs for one line, no AR
@@ -64,9 +68,19 @@ The bank testbench (``cml_bank_tb``) is a second top level for the bank-aware se
 requesters drive the slave port. A DDR5 controller model on the master port keeps one write
 queue per channel with the sizes and costs above and sends the controller clears, and fifteen
 peer slices write into the same queues and announce their banks on the peer inputs. The
-testbench measures the bank figure of the requirements, and in directed cases, where requests
-go one at a time, it predicts every victim from the specification's rules. Every test ends by
-reading back the lines it wrote.
+testbench measures the bank figure of the requirements. The reference model's victim checker
+predicts every victim under the sixteen-requester traffic, and the testbench compares the
+order and data of every write-back with it. Every test ends by reading back the lines it
+wrote.
+
+The requirements give no write rate for the fifteen peer slices. ``bank_spread`` assumes 40
+write-backs per peer every 10,000 cycles, so the peers together write a third as often as the
+slice itself (about 1,770), the four channels spend about 12% of their time writing, and three
+quarters of each queue at a drain start comes from the slice. Sixteen slices at the slice's
+own rate would need more than the four channels can drain at one write every 2 cycles each.
+The reference document's 33% write time for typical workloads corresponds to about 320
+write-backs per peer. The rate is therefore a choice, not a derived figure, and ``make
+bank_rates`` measures the figure at other rates.
 
 Top-level tests
 ---------------
@@ -379,6 +393,25 @@ Errors
        waiting: SLVERR on the affected beats only, ``ERR_FILL_RESP`` or ``ERR_FILL_POISON``
        logged, UE counts and status. A beat with both gives one event.
      - DR7
+   * - ``victim_ce_mid_traffic``
+     - Single-bit error in a DIRTY line while two misses to its set wait for slow fills, the
+       line then evicted by a third miss. Variants have reads of the line queued ahead with
+       RREADY low, the write-back held in the WBQ and read back from it, and fills returning
+       around the eviction. The write-back carries corrected data, the CE is counted and
+       logged, and a later read returns the newest data.
+     - DR7
+   * - ``victim_ue_mid_traffic``
+     - As ``victim_ce_mid_traffic`` with a double-bit error. The write-back carries WUSER on
+       that word only, the UE is counted and logged, a later read gets SLVERR on that beat and
+       correct data on the other, and memory holds the other words.
+     - DR7
+   * - ``tag_error_mid_traffic``
+     - Tag errors with a fill outstanding in the set. A CE in the state bits of a DIRTY way is
+       corrected by a hit and the line is still written back later. A CE in the reserved way
+       is found by a request waiting on its MSHR. A UE in a DIRTY way is taken as INVALID by
+       the next miss with no write-back, and a UE in a CLEAN way is found by a hit. Flips
+       swept over the cycles of one pass give at most one event each.
+     - DR20
 
 Random
 ~~~~~~
@@ -405,6 +438,9 @@ Random
    * - ``random_maintenance``
      - As ``random_mix`` with set/way operations and clean-alls at random times.
      - DR6
+
+Each random test and ``reset_mid_traffic`` runs on seeds 1 to 8. Each prints the number of
+victims and hint banks it checked, and a random test that checks none fails.
 
 Bank testbench tests
 --------------------
@@ -639,6 +675,19 @@ Flows
        mode, depth or "unbounded", result and run time, then "N proved, M failed". A failed
        assertion, an unreached cover, an undecided or timed-out proof, a model without
        properties, a missing tool or solver and an unparsed status all fail the target.
+   * - ``make bank_rates``
+     - The bank figure at peer rates 0, 40, 100 and 200 and at the highest rate at which no
+       controller queue is ever full, each with the slice's own write-back rate, outside CI.
+       The highest rate is found by a fixed search between 0 and 1,333 (two peer inputs
+       shared by fifteen peers allow no more), kept to 10 write-backs.
+   * - ``make netlist``
+     - The 256 KiB build synthesized by the flow and run in Icarus from X with the ASAP7 cell
+       models of the flow and the fakeram models in ``syn/``, outside CI. One directed test
+       (``dv/netlist``) with its own AXI4 memory: register reads, full-line and partial
+       writes, hits and misses, 18 lines to one set for dirty evictions, and a read-back of
+       every line. Every valid and ready output, ``o_hint_valid``, ``o_irq`` and
+       ``o_pready`` must be known from the first reset edge and low in reset, and payloads
+       known while their valid is high.
    * - ``make model``
      - The two Murphi protocol models with Rumur, outside CI (see the protocol models
        document).
