@@ -1356,7 +1356,10 @@ instance. Every array below is a ``memory`` array of ``cml_sram_1p`` in the inst
      - as the data beat
 
 A flip is seen by the next read of that word. A pass writes back the whole tag row it read
-whenever the row changes, so a flip that lands in a tag row between a pass's read at I and its
+at W when it allocates, when it is a write hit or a write attaching to an MSHR (these rewrite
+their way even when its state does not change), when a maintenance step changes a line's state,
+and when it corrects a tag error. A read hit or a read attaching to an MSHR with no tag error
+does not write the row. A flip that lands in a tag row between a pass's read at I and its
 write at W is lost when that pass writes the row, and no event is logged for it. One flipped bit in a tag entry or data word is a
 correctable error, two are uncorrectable. The way that holds a line is visible at the ports
 only through the victim rule, so tests that target a line's entry first place the line in a

@@ -432,8 +432,17 @@ Random
        from zero upward.
      - DR1
    * - ``random_errors``
-     - As ``random_mix`` with injected tag and data errors, fill errors and write-back
-       error responses, checked against the model's error predictions.
+     - As ``random_mix``, with RUSER poison and fill response errors on some lines, and
+       array errors injected one at a time at random points. Single-bit and double-bit flips
+       go into tag entries, into data words of cached lines and into beat 1 of a write-back
+       held in the WBQ. Tag CEs are injected under traffic, with only their set kept free of
+       new requests, and some land between a pass's row read and its row write. The other
+       kinds run on a briefly drained slice so that every count is exact. Each injection is
+       checked against ``ERR_COUNT`` and the log. A flip in a pass that wrote the row counts
+       zero. Data and WBQ CEs give corrected data and one CE per beat read, forward or W send.
+       Double flips give SLVERR, WUSER poison and their UE counts. A tag UE is logged at its
+       way, and its line is dropped without write-back and read back with memory's older
+       data. Write-back error responses are not injected here (see ``wb_bresp_error``).
      -
    * - ``random_maintenance``
      - As ``random_mix`` with set/way operations and clean-alls at random times.

@@ -423,8 +423,12 @@ class cml_tb_runner;
       do begin
         if ($urandom_range(19) == 0) line = line_at($urandom(), $urandom_range(4095));
         else
-          line = line_at(set_at($urandom_range(cfg.sets - 1)), $urandom_range(cfg.lines_per_set - 1));
-      end while (fenced_set >= 0 && tb_set_of(line) == fenced_set);
+          line = line_at(
+              set_at($urandom_range(cfg.sets - 1)), $urandom_range(cfg.lines_per_set - 1)
+          );
+      end while (fenced_set >= 0 && tb_set_of(
+          line
+      ) == fenced_set);
       t = random_txn(
           line,
           $urandom_range(
@@ -4112,8 +4116,13 @@ class cml_tb_runner;
 
   // A request, a pass or an MSHR of the set still in the slice
   function bit set_active(input int unsigned set);
-    if (txn_on_set(u_axi.ar_queue, set) || txn_on_set(u_axi.rd_out, set) ||
-        txn_on_set(u_axi.wr_out, set))
+    if (txn_on_set(
+            u_axi.ar_queue, set
+        ) || txn_on_set(
+            u_axi.rd_out, set
+        ) || txn_on_set(
+            u_axi.wr_out, set
+        ))
       return 1;
     if (u_axi.ar_cur != null && tb_set_of(u_axi.ar_cur.line()) == set) return 1;
     if (pass_on_set(set) >= 0) return 1;
@@ -4147,7 +4156,8 @@ class cml_tb_runner;
     start = cycle_count;
     while (u_victim.vm.flips[set][way] != 0) begin
       @(posedge clk);
-      if (cycle_count - start > 2000) tb_fail($sformatf("tag flip in set %0d way %0d never read", set, way));
+      if (cycle_count - start > 2000)
+        tb_fail($sformatf("tag flip in set %0d way %0d never read", set, way));
     end
   endtask
 
@@ -4164,8 +4174,16 @@ class cml_tb_runner;
   endfunction
 
   function cml_axi_txn probe_txn(input int unsigned set, input bit reads_only);
-    return random_txn(line_at(set, $urandom_range(episode_lines - 1)),
-                      !reads_only && $urandom_range(1) == 1, 0, rand_id());
+    return random_txn(
+        line_at(
+            set, $urandom_range(episode_lines - 1)
+        ),
+        !reads_only && $urandom_range(
+            1
+        ) == 1,
+        0,
+        rand_id()
+    );
   endfunction
 
   task run_probe(input cml_axi_txn t);
@@ -4181,12 +4199,14 @@ class cml_tb_runner;
     tb_note($sformatf("%s: CE +%0d UE +%0d", what, ce - ce_before, ue - ue_before));
     if (ce - ce_before != ce_expected || (ue_expected >= 0 && ue - ue_before != ue_expected)) begin
       tb_fail($sformatf(
-              "%s: CE +%0d UE +%0d, expected CE +%0d UE +%0d",
+              "%s: CE +%0d UE +%0d, expected CE +%0d%s",
               what,
               ce - ce_before,
               ue - ue_before,
               ce_expected,
-              ue_expected
+              pick(
+                  ue_expected >= 0, $sformatf(" UE +%0d", ue_expected), ""
+              )
               ));
     end
   endtask
@@ -4231,7 +4251,7 @@ class cml_tb_runner;
       return;
     end
 
-    way = ways[$urandom_range(ways.size() - 1)];
+    way = ways[$urandom_range(ways.size()-1)];
     flip_bit = TAG_W + STATE_W + $urandom_range(TAG_CHECK_W - 1);
     t = probe_txn(set, 0);
     issue(t);
@@ -4240,7 +4260,9 @@ class cml_tb_runner;
       @(negedge clk);
       in_window = pass_on_set(set) >= 0;
     end
-    repeat ($urandom_range(2)) begin
+    repeat ($urandom_range(
+        2
+    )) begin
       if (!in_window) break;
       @(negedge clk);
       in_window = pass_on_set(set) >= 0;
@@ -4267,7 +4289,10 @@ class cml_tb_runner;
         way,
         flip_bit,
         pick(
-            in_window, pick(changed, "in a pass that changed the row", "in a pass that kept the row"),
+            in_window,
+            pick(
+                changed, "in a pass that changed the row", "in a pass that kept the row"
+            ),
             "after the pass"
         ),
         pick(
@@ -4280,13 +4305,15 @@ class cml_tb_runner;
 
     // A pass that leaves the row as it was may still write it, because the specification
     // names only the change as a reason to write.
-    read_counts(ce, ue);
-    tb_note($sformatf("%s: CE +%0d UE +%0d", what, ce - ce0, ue - ue0));
-    if (in_window && changed) expect_delta(ce0, ue0, 0, -1, what);
-    else if (!in_window) expect_delta(ce0, ue0, 1, -1, what);
-    else if (ce - ce0 > 1) tb_fail($sformatf("%s: CE +%0d, expected at most one", what, ce - ce0));
-    else window_outcome[int'(changed) * 2 + ce - ce0]++;
-    if (changed) window_outcome[2]++;
+    if (!in_window || changed) begin
+      expect_delta(ce0, ue0, int'(!in_window), -1, what);
+      if (changed) window_outcome[2]++;
+    end else begin
+      read_counts(ce, ue);
+      tb_note($sformatf("%s: CE +%0d UE +%0d", what, ce - ce0, ue - ue0));
+      if (ce - ce0 > 1) tb_fail($sformatf("%s: CE +%0d, expected at most one", what, ce - ce0));
+      window_outcome[ce-ce0]++;
+    end
     episodes_run[EPISODE_TAG_WINDOW]++;
   endtask
 
@@ -4322,14 +4349,24 @@ class cml_tb_runner;
             valid, pick(u_victim.vm.state[set][way] == LINE_DIRTY, "DIRTY", "CLEAN"), "INVALID"
         )
     );
-    if (valid && model.known(line)) model.drop_line(line, u_mem.peek_data(line), u_mem.peek_poison(line));
+    if (valid && model.known(line))
+      model.drop_line(line, u_mem.peek_data(line), u_mem.peek_poison(line));
     @(negedge clk);
     flip_tag_now(set, way, bit_a, bit_b);
     if (valid && $urandom_range(1) == 1) begin
       t = read_txn(line, $urandom_range(1), 0, BURST_INCR, rand_id());
     end else begin
-      t = read_txn(line_at(set, $urandom_range(episode_lines - 1)), $urandom_range(1), 0,
-                   BURST_INCR, rand_id());
+      t = read_txn(
+          line_at(
+              set, $urandom_range(episode_lines - 1)
+          ),
+          $urandom_range(
+              1
+          ),
+          0,
+          BURST_INCR,
+          rand_id()
+      );
     end
     run_probe(t);
     drain();
@@ -4363,8 +4400,8 @@ class cml_tb_runner;
     pause_traffic();
     clean_ways(set, ways);
     if (ways.size() == 0) begin
-      run_probe(read_txn(line_at(set, $urandom_range(episode_lines - 1)), 0, 1, BURST_INCR,
-                         rand_id()));
+      run_probe(read_txn(
+                line_at(set, $urandom_range(episode_lines - 1)), 0, 1, BURST_INCR, rand_id()));
       drain();
       clean_ways(set, ways);
       if (ways.size() == 0) begin
@@ -4372,7 +4409,7 @@ class cml_tb_runner;
         return;
       end
     end
-    way = ways[$urandom_range(ways.size() - 1)];
+    way = ways[$urandom_range(ways.size()-1)];
     line = u_victim.vm.tag_line[set][way];
     beat = $urandom_range(1);
     word = $urandom_range(WORDS_PER_BEAT - 1);
@@ -4415,12 +4452,13 @@ class cml_tb_runner;
     // Clean and invalidate. A CLEAN line leaves no copy of the error, so the model forgets it.
     setway(set, way, 1);
     drain();
-    if (uncorrectable && !dirty) model.drop_line(line, u_mem.peek_data(line), u_mem.peek_poison(line));
+    if (uncorrectable && !dirty)
+      model.drop_line(line, u_mem.peek_data(line), u_mem.peek_poison(line));
     ce_expected = uncorrectable ? 0 : 1 + int'(dirty && !merge);
     ue_expected = int'(uncorrectable && merge) + int'(port_ue_beats() - port0);
     expect_delta(ce0, ue0, ce_expected, ue_expected, what);
     expect_error(uncorrectable ? ERR_DATA_UE : ERR_DATA_CE, set_line(set), way, -1, what);
-    episodes_run[uncorrectable ? EPISODE_DATA_UE : EPISODE_DATA_CE]++;
+    episodes_run[uncorrectable?EPISODE_DATA_UE : EPISODE_DATA_CE]++;
     resume_traffic();
   endtask
 
@@ -4448,7 +4486,7 @@ class cml_tb_runner;
       resume_traffic();
       return;
     end
-    way  = ways[$urandom_range(ways.size() - 1)];
+    way  = ways[$urandom_range(ways.size()-1)];
     line = u_victim.vm.tag_line[set][way];
     run_probe(write_txn(line, 0, 1, BURST_INCR, rand_id(), STRB_FULL));
     drain();
@@ -4498,7 +4536,7 @@ class cml_tb_runner;
     expect_delta(ce0, ue0, uncorrectable ? 0 : 1 + int'(forward),
                  int'(uncorrectable && forward) + int'(port_ue_beats() - port0), what);
     expect_error(uncorrectable ? ERR_WB_UE : ERR_WB_CE, line, 0, -1, what);
-    episodes_run[uncorrectable ? EPISODE_WBQ_UE : EPISODE_WBQ_CE]++;
+    episodes_run[uncorrectable?EPISODE_WBQ_UE : EPISODE_WBQ_CE]++;
     resume_traffic();
   endtask
 
@@ -4557,11 +4595,12 @@ class cml_tb_runner;
       begin
         while (u_axi.pending() == 0) @(posedge clk);
         while (!traffic_done && next < kinds.size()) begin
-          repeat ($urandom_range(150, 900)) @(posedge clk);
+          repeat ($urandom_range(100, 600)) @(posedge clk);
           if (!traffic_done) error_episode(kinds[next++]);
         end
       end
     join
+    tb_note($sformatf("%0d of %0d episodes ran under traffic", next, kinds.size()));
     drain();
     while (next < kinds.size()) error_episode(kinds[next++]);
     tb_note($sformatf(
