@@ -271,6 +271,18 @@ module cml_repl_search
     marked_r <= marked_now;
   end
 
+  // The reset value of search_r is never used, because every lane cycle after
+  // reset belongs to a pass that loaded it.
+  logic loaded_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) loaded_r <= 1'b0;
+    else if (i_load) loaded_r <= 1'b1;
+  end
+
+  a_search_loaded :
+  assert property (@(posedge i_clk) !i_rst_n || !i_lane_valid || i_load || loaded_r);
+
   a_lane_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_lane_valid |-> !$isunknown(
       {i_lane_group, i_lane_set, i_target, search_r}
