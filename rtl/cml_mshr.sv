@@ -1,7 +1,9 @@
 // Miss trackers, waiting lists, line fills and completion.
 module cml_mshr
   import cml_pkg::*;
-(
+#(
+    parameter int unsigned TRACKERS = MSHRS
+) (
     input logic i_clk,
     input logic i_rst_n,
 
@@ -122,37 +124,38 @@ module cml_mshr
     return request;
   endfunction
 
-  function automatic mshr_idx_t lowest_index(input logic [MSHRS-1:0] vector);
+  function automatic mshr_idx_t lowest_index(input logic [TRACKERS-1:0] vector);
     mshr_idx_t index;
     index = '0;
-    for (int i = MSHRS - 1; i >= 0; i--) begin
+    for (int i = TRACKERS - 1; i >= 0; i--) begin
       if (vector[i]) index = mshr_idx_t'(i);
     end
     return index;
   endfunction
 
   // First requester above the last grant, wrapping round.
-  function automatic mshr_idx_t round_robin(input logic [MSHRS-1:0] request, input mshr_idx_t last);
-    logic [MSHRS-1:0] above;
-    above = request & ({MSHRS{1'b1}} << ({1'b0, last} + 1'b1));
+  function automatic mshr_idx_t round_robin(input logic [TRACKERS-1:0] request,
+                                            input mshr_idx_t last);
+    logic [TRACKERS-1:0] above;
+    above = request & ({TRACKERS{1'b1}} << ({1'b0, last} + 1'b1));
     return (above != '0) ? lowest_index(above) : lowest_index(request);
   endfunction
 
   // ENTRY STATE
-  logic [MSHRS-1:0] valid_r;
-  logic [MSHRS-1:0] valid_nxt;
-  logic [MSHRS-1:0] vop_done_r;  // victim op of the allocation has retired
-  logic [MSHRS-1:0] vop_done_nxt;
-  logic [MSHRS-1:0] beat_written_r[BEATS];
-  logic [MSHRS-1:0] beat_written_nxt[BEATS];
-  logic [MSHRS-1:0] fwd_taken_r;  // WBQ forward started
-  logic [MSHRS-1:0] fwd_taken_nxt;
-  line_addr_t line_r[MSHRS];
-  way_t way_r[MSHRS];
-  logic [MSHRS-1:0] from_wbq_r;
-  wbq_idx_t wbq_r[MSHRS];
-  logic [COUNT_W-1:0] count_r[MSHRS];
-  logic [WAIT_W-1:0] wait_list_r[MSHRS][MSHR_REQS];
+  logic [TRACKERS-1:0] valid_r;
+  logic [TRACKERS-1:0] valid_nxt;
+  logic [TRACKERS-1:0] vop_done_r;  // victim op of the allocation has retired
+  logic [TRACKERS-1:0] vop_done_nxt;
+  logic [TRACKERS-1:0] beat_written_r[BEATS];
+  logic [TRACKERS-1:0] beat_written_nxt[BEATS];
+  logic [TRACKERS-1:0] fwd_taken_r;  // WBQ forward started
+  logic [TRACKERS-1:0] fwd_taken_nxt;
+  line_addr_t line_r[TRACKERS];
+  way_t way_r[TRACKERS];
+  logic [TRACKERS-1:0] from_wbq_r;
+  wbq_idx_t wbq_r[TRACKERS];
+  logic [COUNT_W-1:0] count_r[TRACKERS];
+  logic [WAIT_W-1:0] wait_list_r[TRACKERS][MSHR_REQS];
   logic [MSHR_W:0] free_count_r;
   logic [MSHR_W:0] free_count_nxt;
 
@@ -167,7 +170,7 @@ module cml_mshr
   logic [COUNT_W-1:0] stream_pos_nxt;
   mshr_idx_t stream_last_r;
   mshr_idx_t stream_last_nxt;
-  logic [MSHRS-1:0] stream_ready;
+  logic [TRACKERS-1:0] stream_ready;
   logic stream_pick;
   mshr_idx_t stream_pick_idx;
   logic busy_match;
@@ -187,11 +190,11 @@ module cml_mshr
   logic last_push;
 
   // LINE AND SET COMPARES
-  logic [MSHRS-1:0] cam_set_match;
-  logic [MSHRS-1:0] cam_line_match;
-  logic [MSHRS-1:0] check_set_match;
-  logic [MSHRS-1:0] check_line_match;
-  logic [MSHRS-1:0] list_full;
+  logic [TRACKERS-1:0] cam_set_match;
+  logic [TRACKERS-1:0] cam_line_match;
+  logic [TRACKERS-1:0] check_set_match;
+  logic [TRACKERS-1:0] check_line_match;
+  logic [TRACKERS-1:0] list_full;
   logic [WAYS-1:0] cam_way_mask;
   logic [WAYS-1:0] check_way_mask;
   way_t cam_way;
@@ -200,7 +203,7 @@ module cml_mshr
     cam_way_mask   = '0;
     check_way_mask = '0;
     cam_way        = '0;
-    for (int e = 0; e < MSHRS; e++) begin
+    for (int e = 0; e < TRACKERS; e++) begin
       cam_set_match[e]    = valid_r[e] && (line_set(line_r[e]) == line_set(i_cam_line));
       cam_line_match[e]   = valid_r[e] && (line_r[e] == i_cam_line);
       check_set_match[e]  = valid_r[e] && (line_set(line_r[e]) == line_set(i_check_line));
@@ -272,7 +275,7 @@ module cml_mshr
       beat_written_r[0] <= '0;
       beat_written_r[1] <= '0;
       fwd_taken_r       <= '0;
-      free_count_r      <= (MSHR_W + 1)'(MSHRS);
+      free_count_r      <= (MSHR_W + 1)'(TRACKERS);
     end else begin
       valid_r        <= valid_nxt;
       vop_done_r     <= vop_done_nxt;
@@ -285,19 +288,19 @@ module cml_mshr
   // AR QUEUE
   // An allocation goes straight to the AR register when the queue is empty, so the AR is
   // valid in the cycle after W. The queue holds MSHR indices and can never overflow.
-  logic                             arq_push;
-  logic                             arq_pop;
-  mshr_idx_t                        arq_head;
-  logic                             arq_empty;
-  logic                             arq_full;
-  logic       [$clog2(MSHRS+1)-1:0] arq_count;
-  logic                             ar_load;
-  logic                             ar_valid_r;
-  logic                             ar_valid_nxt;
-  mshr_idx_t                        ar_id_r;
-  mshr_idx_t                        ar_id_nxt;
-  line_addr_t                       ar_line_r;
-  line_addr_t                       ar_line_nxt;
+  logic                                arq_push;
+  logic                                arq_pop;
+  mshr_idx_t                           arq_head;
+  logic                                arq_empty;
+  logic                                arq_full;
+  logic       [$clog2(TRACKERS+1)-1:0] arq_count;
+  logic                                ar_load;
+  logic                                ar_valid_r;
+  logic                                ar_valid_nxt;
+  mshr_idx_t                           ar_id_r;
+  mshr_idx_t                           ar_id_nxt;
+  line_addr_t                          ar_line_r;
+  line_addr_t                          ar_line_nxt;
 
   assign ar_load  = !ar_valid_r || i_m_arready;
   assign arq_pop  = ar_load && !arq_empty;
@@ -305,7 +308,7 @@ module cml_mshr
 
   cml_fifo #(
       .WIDTH(MSHR_W),
-      .DEPTH(MSHRS)
+      .DEPTH(TRACKERS)
   ) u_ar_queue (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
@@ -460,12 +463,12 @@ module cml_mshr
   // WBQ FORWARD
   // One WBQ fill at a time. R is stalled from the cycle after the pick, and the first beat is
   // requested only once the buffer is empty, so both returning beats have room.
-  logic     [MSHRS-1:0] fwd_eligible;
-  logic                 unpin_valid_r;
-  wbq_idx_t             unpin_idx_r;
+  logic     [TRACKERS-1:0] fwd_eligible;
+  logic                    unpin_valid_r;
+  wbq_idx_t                unpin_idx_r;
 
   always_comb begin
-    for (int e = 0; e < MSHRS; e++) begin
+    for (int e = 0; e < TRACKERS; e++) begin
       fwd_eligible[e] = valid_r[e] && from_wbq_r[e] && vop_done_r[e] && !fwd_taken_r[e] &&
           i_wbq_landed[wbq_r[e]];
     end
@@ -538,7 +541,7 @@ module cml_mshr
   assign opq_space = (i_opq_free >= (OPQ_W + 1)'({busy_count, 1'b1}));
 
   always_comb begin
-    for (int e = 0; e < MSHRS; e++) begin
+    for (int e = 0; e < TRACKERS; e++) begin
       stream_ready[e] = valid_r[e] && beat_written_r[0][e] && beat_written_r[1][e] &&
           !(stream_valid_r && (stream_idx_r == mshr_idx_t'(e)));
     end
@@ -608,114 +611,464 @@ module cml_mshr
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  logic [MSHRS-1:0] alloc_line_match;
-  logic [MSHRS-1:0] alloc_way_match;
-  logic [MSHRS-1:0] unpinned_r;
-  logic             op_set_busy;
+  // Cycles one completion may take: a long pass on the claimed set can still be in flight for
+  // five cycles, then the tracker pushes at most MSHR_REQS ops. Round robin puts at most
+  // TRACKERS - 1 completions ahead of a filled tracker.
+  localparam int unsigned LONG_PASS_W = 5;
+  localparam int unsigned STREAM_BOUND = LONG_PASS_W + MSHR_REQS;
+  localparam int unsigned FREE_BOUND = TRACKERS * STREAM_BOUND;
+  localparam int unsigned BOUND_W = $clog2(FREE_BOUND + 2);
+  localparam int unsigned OPQ_ROOM = 2 * BUSY_SLOTS + 1;
+
+  logic       [TRACKERS-1:0] alloc_line_match;
+  logic       [TRACKERS-1:0] alloc_way_match;
+  logic                      line_shared;
+  logic                      count_bad;
+  logic                      attach_room;
+  logic                      stream_line_set;
+  logic                      op_set_busy;
+  logic       [  MSHR_W-1:0] r_entry;
+  logic                      opq_room;
+  logic       [TRACKERS-1:0] unpinned_r;
+  logic       [TRACKERS-1:0] retired_r;  // victim op retire seen since the allocation
+  logic       [TRACKERS-1:0] ar_done_r;
+  logic       [         1:0] r_beats_r                                                  [TRACKERS];
+  logic                      ar_bad;
+  logic       [         1:0] fwd_beats_r                                                [TRACKERS];
+  logic                      entry_bad;
+  logic                      queue_bad;
+  logic                      fill_bad;
+  logic                      r_bad;
+  logic       [ BOUND_W-1:0] wait_r                                                     [TRACKERS];
+  logic                      late;
+  logic                      stream_bad;
+  logic                      budget_bad;
+  logic       [         3:0] stream_age_r;  // counted cycles since the pick
+  logic       [         2:0] stream_real_r;  // cycles since the pick, up to LONG_PASS_W
+  logic                      ar_hold_r;
+  logic       [  M_ID_W-1:0] ar_id_held_r;
+  logic       [  ADDR_W-1:0] ar_addr_held_r;
+  logic                      fill_hold_r;
+  fill_beat_t                fill_held_r;
+  logic                      fwd_hold_r;
+  wbq_idx_t                  fwd_idx_held_r;
+  logic                      fwd_beat_held_r;
+  logic                      fwd_grant_r;
+
+
+  // One waiting-list slot, a tracker and a position, is followed from each arrival until its op
+  // is pushed. The slot registers are kept out of reset on purpose, so a proof covers every slot
+  // and each simulation run follows a random one.
+  mshr_idx_t                 follow_entry_r;
+  logic       [ COUNT_W-1:0] follow_pos_r;
+  logic                      follow_valid_r;
+  mshr_req_t                 follow_req_r;
+  logic                      arrival;
+  logic                      follow_start;
+  logic                      follow_push;
+  logic                      follow_bad;
+
+  assign r_entry  = MSHR_W'(i_m_rid);
+  assign opq_room = 32'(i_opq_free) >= OPQ_ROOM;
 
   always_comb begin
+    logic      [COUNT_W-1:0] arrival_pos;
+    mshr_idx_t               arrival_entry;
+    logic      [ WAIT_W-1:0] follow_stored;
+
+    arrival       = i_alloc_valid || i_attach_valid;
+    follow_stored = pack_request(follow_req_r);
+    arrival_entry = i_alloc_valid ? alloc_idx : i_attach_idx;
+    arrival_pos   = '0;
+    follow_bad    = 1'b0;
+    for (int e = 0; e < TRACKERS; e++) begin
+      if (i_attach_valid && i_attach_idx == mshr_idx_t'(e)) arrival_pos = count_r[e];
+      if (follow_entry_r == mshr_idx_t'(e)) begin
+        if (follow_valid_r != (valid_r[e] && follow_pos_r < count_r[e] && !(stream_valid_r &&
+            stream_idx_r == follow_entry_r && stream_pos_r > follow_pos_r))) begin
+          follow_bad = 1'b1;
+        end
+        for (int k = 0; k < MSHR_REQS; k++) begin
+          if (follow_valid_r && follow_pos_r == COUNT_W'(k)) begin
+            if (wait_list_r[e][k] != follow_stored) follow_bad = 1'b1;
+          end
+        end
+      end
+    end
+    follow_start = arrival && arrival_entry == follow_entry_r && arrival_pos == follow_pos_r;
+    follow_push  = push && stream_idx_r == follow_entry_r && stream_pos_r == follow_pos_r;
+    if (follow_start && follow_valid_r) follow_bad = 1'b1;
+    if (follow_valid_r && !follow_req_r.is_write &&
+        follow_req_r.burst.len != LEN_W'(follow_req_r.burst.two_beats)) begin
+      follow_bad = 1'b1;
+    end
+
+    // The op of the followed request carries what arrived, in its place in the list
+    if (follow_push) begin
+      if (!follow_valid_r || o_id_release_valid == follow_req_r.is_write) follow_bad = 1'b1;
+      if (follow_req_r.is_write) begin
+        if (o_op.kind != (follow_req_r.full_line ? OP_WRITE : OP_RMW) ||
+            o_op.wdb != follow_req_r.wdb) begin
+          follow_bad = 1'b1;
+        end
+      end else if (o_op.kind != OP_READ || o_op.id != follow_req_r.id ||
+                   o_op.burst.first_beat != follow_req_r.burst.first_beat ||
+                   o_op.burst.two_beats != follow_req_r.burst.two_beats ||
+                   o_op.burst.len != follow_req_r.burst.len) begin
+        follow_bad = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    int ahead;
+    int remaining;
+
     op_set_busy = 1'b0;
     for (int k = 0; k < BUSY_SLOTS; k++) begin
       op_set_busy = op_set_busy || (i_busy_valid[k] && (i_busy_set[k] == o_op.set));
     end
-    for (int e = 0; e < MSHRS; e++) begin
+    line_shared     = 1'b0;
+    count_bad       = 1'b0;
+    late            = 1'b0;
+    ahead           = 0;
+    remaining       = 0;
+    stream_bad      = 32'(stream_last_r) >= TRACKERS || 32'(stream_real_r) > LONG_PASS_W;
+    budget_bad      = 1'b0;
+    attach_room     = 1'b0;
+    stream_line_set = 1'b0;
+    ar_bad          = o_m_arvalid && i_m_arready && (32'(o_m_arid) >= TRACKERS);
+    r_bad           = r_accept && (32'(i_m_rid) >= TRACKERS);
+    for (int e = 0; e < TRACKERS; e++) begin
       alloc_line_match[e] = valid_r[e] && (line_r[e] == i_alloc.line);
       alloc_way_match[e] = valid_r[e] && (line_set(line_r[e]) == line_set(i_alloc.line)) &&
           (way_r[e] == i_alloc.way);
+      for (int f = e + 1; f < TRACKERS; f++) begin
+        if (valid_r[e] && valid_r[f] && line_r[e] == line_r[f]) line_shared = 1'b1;
+      end
+      if (valid_r[e] && (count_r[e] == '0 || 32'(count_r[e]) > MSHR_REQS)) count_bad = 1'b1;
+      // A filled tracker's wait plus the most that its completion can still take, with every
+      // tracker between the last pick and this one completing first, stays within the bound
+      if (valid_r[e] && beat_written_r[0][e] && beat_written_r[1][e]) begin
+        ahead = e - int'(stream_last_r) - 1;
+        if (ahead < 0) ahead = ahead + TRACKERS;
+        if (stream_valid_r && stream_idx_r == mshr_idx_t'(e)) begin
+          remaining = STREAM_BOUND - int'(stream_age_r);
+        end else begin
+          remaining = (stream_valid_r ? STREAM_BOUND - int'(stream_age_r) : 0) +
+              STREAM_BOUND * ahead + STREAM_BOUND;
+        end
+        if (32'(wait_r[e]) > FREE_BOUND) late = 1'b1;
+        if (int'(wait_r[e]) + remaining > FREE_BOUND) budget_bad = 1'b1;
+      end
+      if (stream_valid_r && stream_idx_r == mshr_idx_t'(e)) begin
+        if (32'(stream_age_r) >= STREAM_BOUND || stream_pos_r >= count_r[e] ||
+            stream_last_r != stream_idx_r ||
+            32'(stream_age_r) > 32'(stream_pos_r) + 32'(stream_real_r)) begin
+          stream_bad = 1'b1;
+        end
+      end
+      if (i_attach_idx == mshr_idx_t'(e)) begin
+        attach_room = valid_r[e] && 32'(count_r[e]) < MSHR_REQS;
+      end
+      if (stream_idx_r == mshr_idx_t'(e)) stream_line_set = stream_set_r == line_set(line_r[e]);
+
+      // One AR per fill from memory, then its two beats in order
+      if (o_m_arvalid && i_m_arready && o_m_arid == M_ID_W'(e)) begin
+        if (!(valid_r[e] && !from_wbq_r[e] && !ar_done_r[e] &&
+              o_m_araddr == {line_r[e], OFFSET_W'(0)})) begin
+          ar_bad = 1'b1;
+        end
+      end
+      if (r_accept && i_m_rid == M_ID_W'(e)) begin
+        if (!(valid_r[e] && ar_done_r[e] && r_beats_r[e] != 2'd2 && i_m_rlast == r_beats_r[e][0]))
+          r_bad = 1'b1;
+      end
+    end
+  end
+
+  // Entry state against the ports, the AR queue and the fill path
+  always_comb begin
+    mshr_idx_t                slot_entry;
+    logic      [  HELD_W-1:0] word;
+    logic                     used;
+    logic      [         1:0] delivered;
+    logic      [         1:0] written;
+    logic      [         1:0] held_count  [TRACKERS];
+    logic      [         1:0] fwd_pending;
+    logic      [    MSHR_W:0] waiting_ar;
+    logic      [TRACKERS-1:0] seen;
+    int                       pointer;
+
+    entry_bad   = 1'b0;
+    queue_bad   = 1'b0;
+    fill_bad    = 1'b0;
+    waiting_ar  = '0;
+    fwd_pending = 2'(fwd_grant_r) + 2'(fwd_state_r == FWD_BEAT1);
+    for (int e = 0; e < TRACKERS; e++) held_count[e] = '0;
+
+    // Beats in the fill buffer, main register first
+    for (int k = 0; k < 2; k++) begin
+      used = (k == 0) ? u_fill_buffer.main_valid_r : u_fill_buffer.spare_valid_r;
+      word = (k == 0) ? u_fill_buffer.main_data_r : u_fill_buffer.spare_data_r;
+      slot_entry = word[HELD_W-1-:MSHR_W];
+      if (used) begin
+        for (int e = 0; e < TRACKERS; e++) begin
+          if (slot_entry == mshr_idx_t'(e)) begin
+            if (word[HELD_W-1-MSHR_W] != (beat_written_r[0][e] || held_count[e] != '0)) begin
+              fill_bad = 1'b1;
+            end
+            held_count[e] = held_count[e] + 1'b1;
+          end
+        end
+        if (32'(slot_entry) >= TRACKERS) fill_bad = 1'b1;
+      end
+    end
+    if (fwd_state_r != FWD_IDLE && fwd_state_r != FWD_BEAT0 &&
+        32'(u_fill_buffer.main_valid_r) + 32'(u_fill_buffer.spare_valid_r) + 32'(fwd_pending) > 2) begin
+      fill_bad = 1'b1;
+    end
+    if (fwd_grant_r && !(fwd_state_r == FWD_BEAT1 || fwd_state_r == FWD_LAST)) fill_bad = 1'b1;
+    if (fwd_grant_r && fwd_rbeat_r != (fwd_state_r == FWD_LAST)) fill_bad = 1'b1;
+
+    for (int e = 0; e < TRACKERS; e++) begin
+      delivered = from_wbq_r[e] ? fwd_beats_r[e] : r_beats_r[e];
+      written   = 2'(beat_written_r[0][e]) + 2'(beat_written_r[1][e]);
+      if (valid_r[e]) begin
+        if (vop_done_r[e] != retired_r[e] || (written != '0 && !vop_done_r[e]) ||
+            (beat_written_r[1][e] && !beat_written_r[0][e]) || delivered > 2'd2 ||
+            delivered != written + held_count[e] || (from_wbq_r[e] && (ar_done_r[e] ||
+            r_beats_r[e] != '0)) || (!from_wbq_r[e] && (fwd_taken_r[e] || fwd_beats_r[e] != '0)) ||
+            (r_beats_r[e] != '0 && !ar_done_r[e]) || (unpinned_r[e] && !fwd_taken_r[e]) ||
+            (!fwd_taken_r[e] && fwd_beats_r[e] != '0) ||
+            (from_wbq_r[e] && beat_written_r[1][e] && !unpinned_r[e])) begin
+          entry_bad = 1'b1;
+        end
+
+        // Forward progress of the tracker that the engine serves
+        if (fwd_state_r != FWD_IDLE && fwd_entry_r == mshr_idx_t'(e)) begin
+          if (!from_wbq_r[e] || !fwd_taken_r[e] || unpinned_r[e] || (fwd_state_r == FWD_BEAT0 &&
+              (fwd_beats_r[e] != '0 || fwd_grant_r)) || (fwd_state_r == FWD_BEAT1 &&
+              fwd_beats_r[e] + 2'(fwd_grant_r) != 2'd1) || (fwd_state_r == FWD_LAST &&
+              (fwd_beats_r[e] != 2'd1 || !fwd_grant_r))) begin
+            entry_bad = 1'b1;
+          end
+        end else if (fwd_taken_r[e] && !unpinned_r[e]) begin
+          if (fwd_beats_r[e] != 2'd2 || !(unpin_valid_r && fwd_entry_r == mshr_idx_t'(e))) begin
+            entry_bad = 1'b1;
+          end
+        end else if (fwd_taken_r[e] && fwd_beats_r[e] != 2'd2) begin
+          entry_bad = 1'b1;
+        end
+        if (!from_wbq_r[e] && !ar_done_r[e]) waiting_ar = waiting_ar + 1'b1;
+        if (ar_valid_r && ar_id_r == mshr_idx_t'(e) && ar_line_r != line_r[e]) queue_bad = 1'b1;
+      end else if (held_count[e] != '0) begin
+        entry_bad = 1'b1;
+      end
+    end
+    if (fwd_state_r != FWD_IDLE && (32'(fwd_entry_r) >= TRACKERS || !valid_r[fwd_entry_r])) begin
+      entry_bad = 1'b1;
+    end
+    if (unpin_valid_r && (32'(fwd_entry_r) >= TRACKERS || !valid_r[fwd_entry_r] ||
+                          fwd_state_r != FWD_IDLE && fwd_state_r != FWD_BEAT0)) begin
+      entry_bad = 1'b1;
+    end
+
+    // AR queue and register: every tracker that waits for its AR, each once
+    if (32'(waiting_ar) != 32'(arq_count) + 32'(ar_valid_r)) queue_bad = 1'b1;
+    if (ar_valid_r && (32'(ar_id_r) >= TRACKERS || !valid_r[ar_id_r] || from_wbq_r[ar_id_r] ||
+                       ar_done_r[ar_id_r])) begin
+      queue_bad = 1'b1;
+    end
+    seen = '0;
+    for (int k = 0; k < TRACKERS; k++) begin
+      pointer = int'(u_ar_queue.head_r) + k;
+      if (pointer >= TRACKERS) pointer = pointer - TRACKERS;
+      slot_entry = '0;
+      for (int p = 0; p < TRACKERS; p++) begin
+        if (pointer == p) slot_entry = u_ar_queue.storage[p];
+      end
+      if (32'(arq_count) > k) begin
+        if (32'(slot_entry) >= TRACKERS || !valid_r[slot_entry] || from_wbq_r[slot_entry] ||
+            ar_done_r[slot_entry] || (ar_valid_r && ar_id_r == slot_entry)) begin
+          queue_bad = 1'b1;
+        end
+        for (int e = 0; e < TRACKERS; e++) begin
+          if (slot_entry == mshr_idx_t'(e)) begin
+            if (seen[e]) queue_bad = 1'b1;
+            seen[e] = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // Shadow state and history
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      unpinned_r  <= '0;
+      retired_r   <= '0;
+      ar_done_r   <= '0;
+      ar_hold_r   <= 1'b0;
+      fill_hold_r <= 1'b0;
+      fwd_hold_r  <= 1'b0;
+      fwd_grant_r <= 1'b0;
+      for (int e = 0; e < TRACKERS; e++) wait_r[e] <= '0;
+      stream_age_r  <= '0;
+      stream_real_r <= '0;
+    end else begin
+      if (stream_pick) begin
+        stream_age_r  <= '0;
+        stream_real_r <= '0;
+      end else if (stream_valid_r) begin
+        if (opq_room && 32'(stream_age_r) < STREAM_BOUND) stream_age_r <= stream_age_r + 1'b1;
+        if (32'(stream_real_r) < LONG_PASS_W) stream_real_r <= stream_real_r + 1'b1;
+      end
+
+      if (i_alloc_valid) begin
+        unpinned_r[alloc_idx]  <= 1'b0;
+        retired_r[alloc_idx]   <= 1'b0;
+        ar_done_r[alloc_idx]   <= 1'b0;
+        r_beats_r[alloc_idx]   <= '0;
+        fwd_beats_r[alloc_idx] <= '0;
+      end
+      if (o_m_arvalid && i_m_arready) ar_done_r[o_m_arid] <= 1'b1;
+      if (r_accept) r_beats_r[r_entry] <= r_beats_r[r_entry] + 1'b1;
+      if (i_fwd_rvalid) fwd_beats_r[fwd_entry_r] <= fwd_beats_r[fwd_entry_r] + 1'b1;
+      if (o_unpin_valid) unpinned_r[fwd_entry_r] <= 1'b1;
+      if (i_vop_retire_valid) retired_r[i_vop_retire_idx] <= 1'b1;
+      ar_hold_r   <= o_m_arvalid && !i_m_arready;
+      fill_hold_r <= o_fill_valid && !i_fill_ready;
+      fwd_hold_r  <= o_fwd_valid && !i_fwd_ready;
+      fwd_grant_r <= o_fwd_valid && i_fwd_ready;
+
+      // Cycles since both beats were written, not counting cycles when the op queue is short
+      for (int e = 0; e < TRACKERS; e++) begin
+        if (!(valid_r[e] && beat_written_r[0][e] && beat_written_r[1][e])) wait_r[e] <= '0;
+        else if (opq_room && 32'(wait_r[e]) <= FREE_BOUND) wait_r[e] <= wait_r[e] + 1'b1;
+      end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) unpinned_r <= '0;
-    else begin
-      if (i_alloc_valid) unpinned_r[alloc_idx] <= 1'b0;
-      if (o_unpin_valid) unpinned_r[fwd_entry_r] <= 1'b1;
-    end
+    follow_entry_r <= follow_entry_r;
+    follow_pos_r   <= follow_pos_r;
+    if (!i_rst_n) follow_valid_r <= 1'b0;
+    else if (follow_start) follow_valid_r <= 1'b1;
+    else if (follow_push) follow_valid_r <= 1'b0;
+    if (follow_start) follow_req_r <= i_alloc_valid ? i_alloc.req : i_attach_req;
   end
 
+  always_ff @(posedge i_clk) begin
+    ar_id_held_r    <= o_m_arid;
+    ar_addr_held_r  <= o_m_araddr;
+    fill_held_r     <= o_fill;
+    fwd_idx_held_r  <= o_fwd_idx;
+    fwd_beat_held_r <= o_fwd_beat;
+  end
+
+  // Ownership of lines and entries
+  a_one_tracker_per_line :
+  assert property (@(posedge i_clk) !i_rst_n || !line_shared);
   a_cam_one_entry :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(cam_line_match));
+  assert property (@(posedge i_clk) !i_rst_n || (cam_line_match & (cam_line_match - 1'b1)) == '0);
   a_check_one_entry :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(check_line_match));
+  assert property (@(posedge i_clk)
+    !i_rst_n || (check_line_match & (check_line_match - 1'b1)) == '0);
   a_alloc_new_line :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_alloc_valid |-> alloc_line_match == '0);
+  assert property (@(posedge i_clk) !i_rst_n || !i_alloc_valid || alloc_line_match == '0);
   a_alloc_free_way :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc_valid |-> alloc_way_match == '0);
-  a_alloc_not_full :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc_valid |-> free_count_r != '0);
-  a_alloc_read_len :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_alloc_valid && !i_alloc.req.is_write |->
-      i_alloc.req.burst.len == LEN_W'(i_alloc.req.burst.two_beats));
-  a_attach_read_len :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_attach_valid && !i_attach_req.is_write |->
-      i_attach_req.burst.len == LEN_W'(i_attach_req.burst.two_beats));
-  a_alloc_or_attach :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_alloc_valid && i_attach_valid));
-  a_attach_live_entry :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_attach_valid |-> valid_r[i_attach_idx] && !list_full[i_attach_idx]);
-  a_attach_before_stream :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_attach_valid && stream_valid_r && (i_attach_idx == stream_idx_r) |-> busy_match);
+  assert property (@(posedge i_clk) !i_rst_n || !i_alloc_valid || alloc_way_match == '0);
+  a_alloc_free_entry :
+  assert property (@(posedge i_clk)
+    !i_rst_n || !i_alloc_valid || (free_count_r != '0 && !valid_r[alloc_idx]));
   a_free_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    free_count_r == (MSHR_W + 1)'(MSHRS - $countones(
+  assert property (@(posedge i_clk) !i_rst_n || 32'(free_count_r) == TRACKERS - $countones(
       valid_r
-  )));
+  ));
+
+  // Waiting lists
+  a_alloc_or_attach :
+  assert property (@(posedge i_clk) !i_rst_n || !(i_alloc_valid && i_attach_valid));
+  a_attach_live_entry :
+  assert property (@(posedge i_clk) !i_rst_n || !i_attach_valid || attach_room);
+  a_list_count :
+  assert property (@(posedge i_clk) !i_rst_n || !count_bad);
+  a_attach_before_stream :
+  assert property (@(posedge i_clk)
+    !i_rst_n || !(i_attach_valid && stream_valid_r && i_attach_idx == stream_idx_r) ||
+    busy_match);
+  a_alloc_read_len :
+  assert property (@(posedge i_clk)
+    !i_rst_n || !i_alloc_valid || i_alloc.req.is_write ||
+    i_alloc.req.burst.len == LEN_W'(i_alloc.req.burst.two_beats));
+  a_attach_read_len :
+  assert property (@(posedge i_clk)
+    !i_rst_n || !i_attach_valid || i_attach_req.is_write ||
+    i_attach_req.burst.len == LEN_W'(i_attach_req.burst.two_beats));
+
+  // AR and fill beats
   a_ar_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_m_arvalid && !i_m_arready |=> o_m_arvalid && $stable(
-      {o_m_arid, o_m_araddr}
-  ));
+  assert property (@(posedge i_clk)
+    !i_rst_n || !ar_hold_r ||
+    (o_m_arvalid && o_m_arid == ar_id_held_r && o_m_araddr == ar_addr_held_r));
+  a_ar_once :
+  assert property (@(posedge i_clk) !i_rst_n || !ar_bad);
   a_r_known_fill :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    r_accept |-> valid_r[i_m_rid] && !from_wbq_r[i_m_rid] &&
-      !beat_written_r[i_m_rlast][i_m_rid]);
+  assert property (@(posedge i_clk)
+    !i_rst_n || !r_bad && (!r_accept || (!from_wbq_r[r_entry] && !beat_written_r[i_m_rlast][r_entry])));
   a_vop_retire_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_vop_retire_valid |-> valid_r[i_vop_retire_idx] && !vop_done_r[i_vop_retire_idx]);
+  assert property (@(posedge i_clk)
+    !i_rst_n || !i_vop_retire_valid || (32'(i_vop_retire_idx) < TRACKERS &&
+    valid_r[i_vop_retire_idx] && !retired_r[i_vop_retire_idx]));
   a_fill_after_vop :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_fill_valid |-> valid_r[fill_entry] && vop_done_r[fill_entry] &&
-      !beat_written_r[fill_beat][fill_entry]);
+  assert property (@(posedge i_clk)
+    !i_rst_n || !o_fill_valid || (valid_r[fill_entry] && retired_r[fill_entry] &&
+    !beat_written_r[fill_beat][fill_entry]));
   a_fill_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_fill_valid && !i_fill_ready |=> o_fill_valid && $stable(
-      o_fill
-  ));
-  a_fwd_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_fwd_valid && !i_fwd_ready |=> o_fwd_valid && $stable(
-      {o_fwd_idx, o_fwd_beat}
-  ));
-  a_fwd_data_after_grant :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_fwd_rvalid |-> $past(
-      o_fwd_valid && i_fwd_ready
-  ));
-  a_fwd_no_r_clash :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_fwd_rvalid && r_accept));
+  assert property (@(posedge i_clk) !i_rst_n || !fill_hold_r || (o_fill_valid && o_fill == fill_held_r));
   a_fill_buffer_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) held_in_valid |-> held_ready);
+  assert property (@(posedge i_clk) !i_rst_n || !held_in_valid || held_ready);
+
+  // WBQ forwards
+  a_fwd_stable :
+  assert property (@(posedge i_clk)
+    !i_rst_n || !fwd_hold_r ||
+    (o_fwd_valid && o_fwd_idx == fwd_idx_held_r && o_fwd_beat == fwd_beat_held_r));
+  a_fwd_data_after_grant :
+  assert property (@(posedge i_clk) !i_rst_n || !i_fwd_rvalid || fwd_grant_r);
+  a_fwd_no_r_clash :
+  assert property (@(posedge i_clk) !i_rst_n || !(i_fwd_rvalid && r_accept));
   a_unpin_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_unpin_valid |-> !unpinned_r[fwd_entry_r] && valid_r[fwd_entry_r]);
+  assert property (@(posedge i_clk)
+    !i_rst_n || !o_unpin_valid || (!unpinned_r[fwd_entry_r] && valid_r[fwd_entry_r]));
   a_unpin_before_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    last_push && from_wbq_r[stream_idx_r] |-> unpinned_r[stream_idx_r]);
+  assert property (@(posedge i_clk)
+    !i_rst_n || !(last_push && from_wbq_r[stream_idx_r]) || unpinned_r[stream_idx_r]);
+
+  // Completion
+  a_list_order :
+  assert property (@(posedge i_clk) !i_rst_n || !follow_bad);
   a_stream_no_busy_set :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_op_valid |-> !op_set_busy);
+  assert property (@(posedge i_clk) !i_rst_n || !o_op_valid || !op_set_busy);
   a_stream_filled :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    stream_valid_r |-> valid_r[stream_idx_r] && beat_written_r[0][stream_idx_r] &&
-      beat_written_r[1][stream_idx_r]);
+  assert property (@(posedge i_clk)
+    !i_rst_n || !stream_valid_r || (valid_r[stream_idx_r] && beat_written_r[0][stream_idx_r] &&
+    beat_written_r[1][stream_idx_r]));
   a_stream_set :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    stream_valid_r |-> stream_set_r == line_set(
-      line_r[stream_idx_r]
-  ));
+  assert property (@(posedge i_clk) !i_rst_n || !stream_valid_r || stream_line_set);
+  a_entry_state :
+  assert property (@(posedge i_clk) !i_rst_n || !entry_bad);
+  a_ar_queue :
+  assert property (@(posedge i_clk) !i_rst_n || !queue_bad);
+  a_fill_buffer :
+  assert property (@(posedge i_clk) !i_rst_n || !fill_bad);
+  a_stream_in_bound :
+  assert property (@(posedge i_clk) !i_rst_n || !stream_bad);
+  a_wait_budget :
+  assert property (@(posedge i_clk) !i_rst_n || !budget_bad);
+  a_free_in_bound :
+  assert property (@(posedge i_clk) !i_rst_n || !late);
 `endif
 
 endmodule
