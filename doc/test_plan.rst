@@ -729,8 +729,8 @@ test and in the proof. The harness holds only the environment, as assumptions, a
   one ID) are reached. An unreached cover fails the run.
 
 The results and wall-clock seconds below are from one ``make formal`` with ``JOBS=8``, in
-which all tasks of the repository ran side by side. The cover tasks of these units are not
-listed. They all passed, in 5 to 30 s. The whole run took 4 min 40 s.
+which all 20 tasks of the repository ran side by side on 8 cores. The cover tasks are not
+listed. They all passed, in 1 to 61 s. The whole run took 125 s.
 
 .. list-table::
    :header-rows: 1
@@ -745,7 +745,7 @@ listed. They all passed, in 5 to 30 s. The whole run took 4 min 40 s.
      - ``cml_fifo``
      - ``a_no_overflow``, ``a_no_underflow``, ``a_count_range``
      - Proved at depths 1, 3, 4 and 8
-     - 7, 10, 19, 100
+     - 1, 2, 3, 30
    * - Data leaves in order, nothing lost
      - ``cml_fifo``
      - ``a_data_order``, ``a_follow_kept``, ``a_follow_one``, ``a_pointers``
@@ -755,7 +755,7 @@ listed. They all passed, in 5 to 30 s. The whole run took 4 min 40 s.
      - ``cml_skid``
      - ``a_no_overflow``, ``a_no_underflow``, ``a_no_bubble``
      - Proved
-     - 5
+     - 2
    * - Data leaves in order and holds while stalled
      - ``cml_skid``
      - ``a_data_order``, ``a_follow_kept``, ``a_hold_valid``, ``a_hold_data``
@@ -765,7 +765,7 @@ listed. They all passed, in 5 to 30 s. The whole run took 4 min 40 s.
      - ``cml_req_issue``
      - ``a_read_id_hold``, ``a_pending_reads``
      - Proved
-     - 21
+     - 5
    * - Reads of one ID issue in AR order
      - ``cml_req_issue``
      - ``a_read_order_direct``, ``a_read_order_waited``, ``a_wait_id_order``
@@ -780,17 +780,97 @@ listed. They all passed, in 5 to 30 s. The whole run took 4 min 40 s.
      - ``cml_req_in``
      - ``a_b_order``, ``a_b_for_open_write``
      - Bounded, depth 12
-     - 77
+     - 31
    * - The issue stage rules above, inside the front end with its real queues
      - ``cml_req_in``
      - every assertion of ``cml_req_issue`` and ``cml_fifo``
      - Bounded, depth 12
+     - same run
+   * - No two valid trackers hold the same line, and each CAM look-up matches at most one
+     - ``cml_mshr``
+     - ``a_one_tracker_per_line``, ``a_cam_one_entry``, ``a_check_one_entry``,
+       ``a_alloc_new_line``
+     - Proved
+     - 85
+   * - An allocation takes a free entry and a way no tracker of its set holds
+     - ``cml_mshr``
+     - ``a_alloc_free_entry``, ``a_free_count``, ``a_alloc_free_way``, ``a_alloc_or_attach``
+     - Proved
+     - same run
+   * - An attach goes to a valid tracker holding fewer than five requests, and every waiting
+       request is streamed exactly once, in arrival order, with its own fields
+     - ``cml_mshr``
+     - ``a_attach_live_entry``, ``a_list_count``, ``a_list_order``, ``a_attach_before_stream``
+     - Proved
+     - same run
+   * - Fill beats of a tracker are written only after its victim op retired, each beat once
+     - ``cml_mshr``
+     - ``a_vop_retire_once``, ``a_fill_after_vop``, ``a_r_known_fill``, ``a_fill_buffer_room``
+     - Proved
+     - same run
+   * - One AR per fill from memory, WBQ pins released once and before the tracker frees
+     - ``cml_mshr``
+     - ``a_ar_once``, ``a_ar_stable``, ``a_unpin_once``, ``a_unpin_before_free``
+     - Proved
+     - same run
+   * - A filled tracker frees within the bound below
+     - ``cml_mshr``
+     - ``a_free_in_bound``, ``a_stream_in_bound``, ``a_wait_budget``
+     - Proved
+     - same run
+   * - Each entry sends exactly one AW and one two-beat W burst and is freed only after its B
+       and with no pin
+     - ``cml_wbq``
+     - ``a_freed_after_b``, ``a_entry_state`` and the per-entry send assertions
+     - Proved
+     - 57
+   * - A pin taken at T1 wins over a B in the same cycle, at most one entry per line is
+       forwardable, and a newer entry's AW waits for the older entry's B
+     - ``cml_wbq``
+     - the pin, forward and same-line assertions of ``cml_wbq``
+     - Proved
+     - same run
+   * - Clean-all and a set/way operation report done only when every WBQ entry of their
+       snapshot has its B, and FAIL when one of those B responses is an error
+     - ``cml_csr_maint``
+     - every assertion of ``cml_csr_maint``
+     - Proved
+     - 8
+   * - A set wins over a controller or sweep clear of the same bank in the same cycle
+     - ``cml_blp``
+     - ``a_set_wins_clear``, ``a_set_wins_sweep``
+     - Proved
+     - 124
+   * - An own or peer set shows in the tracker the next cycle, and a bit rises only with a
+       set and falls only with a clear
+     - ``cml_blp``
+     - ``a_own_set``, ``a_peer_set``, ``a_rise_has_set``, ``a_fall_has_clear``,
+       ``a_reset_empties``
+     - Proved
+     - same run
+   * - With a steady nonzero interval the sweep fires every interval cycles and clears one
+       bit per fire
+     - ``cml_blp``
+     - ``a_sweep_period``, ``a_sweep_step``, ``a_sweep_count``
+     - Proved
      - same run
 
 The proofs of ``cml_fifo`` and ``cml_skid`` use abc pdr, and the issue stage closes by
 k-induction at depth 8. The proof of ``cml_req_in`` is bounded at 12 cycles after reset, which
 is enough for about five passes and for two writes of one ID to return B behind a full B
 queue. Its k-induction did not finish within the 300 s limit, so it runs as a bounded check.
+
+The MSHR proof runs at four trackers with lines of two sets and two tags, the WBQ proof at four
+entries and two lines, the maintenance proof at four WBQ entries and a four-step walk, all
+through the ``TRACKERS``, ``ENTRIES``, ``WBQ_SIZE`` and ``WALK_STEPS`` parameters. The tracker
+proof runs at full size (256 banks). The MSHR, WBQ and maintenance proofs close by k-induction
+at depth 3 or by abc pdr, and the tracker proof by k-induction at depth 4.
+
+The free bound of a tracker is ``TRACKERS`` x (5 + ``MSHR_REQS``) cycles once both fill beats
+are written, counting only cycles in which the data-op queue has at least five free slots:
+320 cycles in the build and 40 in the proof. A completion waits at most five cycles for a long
+pass already on its set and then pushes at most five ops, and the round robin lets at most
+``TRACKERS`` - 1 other completions go first.
 
 Environment limits
 ~~~~~~~~~~~~~~~~~~
@@ -809,4 +889,19 @@ The assumptions exclude only what the neighbours of each unit never do.
   port are outside this proof. The tag pipeline returns one B per write at W in pass order,
   OKAY for a supported write and SLVERR for an unsupported one, and keeps at most two writes
   in flight.
+- ``cml_mshr``: passes start in even cycles on a set with no pass in flight and no completion
+  streaming, read the CAM at T1 and allocate or attach at W, and a long pass closes the next
+  issue slot. A miss takes a way that is not reserved. The data unit, memory and WBQ follow
+  their port rules (one victim-op retire per allocation, R beats only for an AR sent, one
+  tracker at a time filling from a WBQ entry). Fill and forward data are zero because no
+  property reads them. The FIFO and skid properties are taken as proved by their own proofs.
+- ``cml_wbq``: pins come from a T1 look-up that hit, one tracker at a time fills from an entry
+  and unpins it after both beats, and the AXI4 slave answers a write after its AW and whole W
+  burst. The beat banks and the decoder are cut out, so read data and its error flags are free
+  inputs, and data correctness on W rests on simulation.
+- ``cml_csr_maint``: a GO is passed on only while both operations are idle. The tag pipeline
+  accepts an offer when its pass issues and returns results in pass order at W, a write-back
+  step takes a WBQ entry at its W, and an entry's B report comes in the cycle its occupied bit
+  drops.
+- ``cml_blp``: every input is free after the reset in the first cycle.
 
