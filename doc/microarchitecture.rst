@@ -201,7 +201,7 @@ the op is pushed.
 
 The first synthesis of the 2 MiB build had the banks at a read latency of 1 and failed timing
 with a worst slack of -4133.7 ps. The path was the fan-out of address and controls into the
-128 data macros of a bank. With the stages the worst slack is +524 ps before placement, at the
+128 data macros of a bank. With the stages the worst slack is +522 ps before placement, at the
 slow corner.
 
 The data-op queue holds ``OPQ_DEPTH`` (8) ops in order. It takes every push without a ready:
@@ -462,16 +462,20 @@ each bank sees one write and one read per eviction, which fits in a two-cycle pa
 Area: the tracker in ``cml_blp`` (256 flops with seven sources) and all of
 ``cml_repl_search`` (four lane hashes over the tag bits, the set hash, the tracker look-ups,
 the candidate choice and the last key) are counted against the 4% target. The mask registers
-are counted in ``cml_csr``. ``make synth`` measures 4.17%, so the target is missed. The first
+are counted in ``cml_csr``. ``make synth`` measures 4.05%, so the target is missed. The first
 synthesis gave 6.00%. The second attempt removed the search's own copy of the tracker,
-narrowed the lane hashes to the tag bits and simplified the tracker look-up. The tracker alone
-is 1.7%. The miss is listed with the known issues.
+narrowed the lane hashes to the tag bits and simplified the tracker look-up (4.17%). The third
+predecoded each set source of the tracker as two one-hot halves of the bank ID and let reset
+act through the clear lines instead of a reset term on every tracker flop (4.05%). A
+two-level tracker look-up built from 16-bit groups came out larger (256.0 against 245.2 um2),
+because the flow still restructures every module with ABC after the ``-noabc`` mapping, so it
+was not kept. The tracker alone is 1.6%. The miss is listed with the known issues.
 
 Clock: 2.5 ns. The deepest planned paths are a lane (raw tag bits, masked parity, 256:1
 select, key compare) and the 32-entry MSHR CAM with the reserved-way mask, both at T1. The
 first synthesis found a deeper path in the data array, which the registered macro access
 removed (see Data array and the data-op queue). With it, ``make synth`` reports a worst
-slack of +524 ps before placement, at the slow corner.
+slack of +522 ps before placement, at the slow corner.
 
 Unit interfaces
 ---------------
