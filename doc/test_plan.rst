@@ -438,8 +438,9 @@ Random
        held in the WBQ. Tag CEs are injected under traffic, with only their set kept free of
        new requests, and some land between a pass's row read and its row write. The other
        kinds run on a briefly drained slice so that every count is exact. Each injection is
-       checked against ``ERR_COUNT`` and the log. A flip in a pass that wrote the row counts
-       zero. Data and WBQ CEs give corrected data and one CE per beat read, forward or W send.
+       checked against ``ERR_COUNT`` and the log. A flip in a pass that writes the row counts
+       zero and a flip in a pass that keeps it counts exactly one, by the row-write rule of
+       the specification. Data and WBQ CEs give corrected data and one CE per beat read, forward or W send.
        Double flips give SLVERR, WUSER poison and their UE counts. A tag UE is logged at its
        way, and its line is dropped without write-back and read back with memory's older
        data. Write-back error responses are not injected here (see ``wb_bresp_error``).

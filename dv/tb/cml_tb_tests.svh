@@ -4085,7 +4085,7 @@ class cml_tb_runner;
   int unsigned episode_sets = 6;
   int unsigned episode_lines = 24;
   int episodes_run[EPISODE_KINDS];
-  int window_outcome[3];  // row kept and flip lost, row kept and flip seen, row changed
+  int window_outcome[3];  // row written, row kept, flip after the pass
 
   // UE sources seen at the ports: W beats with WUSER, fill beats with an error or RUSER, and
   // SLVERR beats on the slave R channel.
@@ -4211,11 +4211,32 @@ class cml_tb_runner;
     end
   endtask
 
-  // Tag CE under traffic. In the window variant the flip lands while a pass on the set is
-  // between its row read and its row write. It is lost when that pass changes the row, which
-  // the victim checker's copy of the row tells. Window flips use check bits of a way that is
-  // not DIRTY, so the checker, which applies a flip at the next W, predicts the same victims
-  // and hint banks either way.
+  // Whether the pass of a request writes its tag row back at W, with the pass kind for reports.
+  // Read or write comes from the request, and hit, miss or attach from the victim checker's
+  // copy of the set, which must be taken before that pass reaches W.
+  function bit writes_tag_row(input cml_axi_txn t, output string kind);
+    int unsigned set;
+    bit pending;
+    bit allocates;
+    set = tb_set_of(t.line());
+    pending = 0;
+    for (int w = 0; w < WAYS; w++) if (u_victim.vm.flips[set][w] != 0) pending = 1;
+    allocates = 0;
+    if (u_victim.vm.mshr_way.exists(t.line())) kind = "attach";
+    else if (u_victim.vm.find_hit(t.line()) >= 0) kind = "hit";
+    else begin
+      kind = "miss";
+      allocates = 1;
+    end
+    kind = {pick(t.is_write, "write ", "read "), kind, pick(pending, " with a tag error", "")};
+    return t.is_write || allocates || pending;
+  endfunction
+
+  // Tag CE under traffic. In the window variant the flip lands while the probe's pass is
+  // between its row read and its row write, so it is lost when that pass writes the row and
+  // seen by a later pass otherwise. Window flips use check bits of a way that is not DIRTY,
+  // so the checker, which applies a flip at the next W, predicts the same victims and hint
+  // banks either way.
   task tag_ce_episode(input int unsigned set, input bit window);
     cml_axi_txn t;
     int way;
@@ -4223,13 +4244,11 @@ class cml_tb_runner;
     int ce0;
     int ue0;
     int ways[$];
+    int pass_index;
     bit in_window;
-    bit changed;
-    int ce;
-    int ue;
+    bit writes_row;
+    string pass_kind;
     string pass_seen;
-    line_addr_t row_line[WAYS];
-    logic [1:0] row_state[WAYS];
     string what;
     fence_set(set);
     read_counts(ce0, ue0);
@@ -4251,6 +4270,7 @@ class cml_tb_runner;
       return;
     end
 
+    // Flip a few cycles into the probe's pass
     way = ways[$urandom_range(ways.size()-1)];
     flip_bit = TAG_W + STATE_W + $urandom_range(TAG_CHECK_W - 1);
     t = probe_txn(set, 0);
@@ -4267,53 +4287,48 @@ class cml_tb_runner;
       @(negedge clk);
       in_window = pass_on_set(set) >= 0;
     end
-    for (int w = 0; w < WAYS; w++) begin
-      row_line[w]  = u_victim.vm.tag_line[set][w];
-      row_state[w] = u_victim.vm.state[set][w];
+    writes_row = 0;
+    pass_kind  = "";
+    pass_seen  = "";
+    if (in_window) begin
+      pass_index = pass_on_set(set);
+      if (u_victim.vm.passes[pass_index].pass.line != t.line())
+        tb_fail($sformatf("test setup: pass of another line on fenced set %0d", set));
+      pass_seen  = u_victim.vm.pass_text(u_victim.vm.passes[pass_index]);
+      writes_row = writes_tag_row(t, pass_kind);
     end
-    pass_seen = in_window ? u_victim.vm.pass_text(u_victim.vm.passes[pass_on_set(set)]) : "";
     flip_tag_now(set, way, flip_bit);
-    changed = 0;
+
+    // The checker takes the flip at this W, so one that outlives the pass is handed over again
     if (in_window) begin
       while (pass_on_set(set) >= 0) @(negedge clk);
-      for (int w = 0; w < WAYS; w++) begin
-        if (u_victim.vm.tag_line[set][w] != row_line[w] || u_victim.vm.state[set][w] != row_state[w])
-          changed = 1;
-      end
-      // The checker took the flip at this W. One that may have survived is handed over again.
-      if (!changed) victim_tag_flip(set, way, flip_bit);
+      if (!writes_row) victim_tag_flip(set, way, flip_bit);
     end
     what = $sformatf(
-        "tag CE set %0d way %0d bit %0d, %s%s",
+        "tag CE set %0d way %0d bit %0d, %s",
         set,
         way,
         flip_bit,
         pick(
             in_window,
-            pick(
-                changed, "in a pass that changed the row", "in a pass that kept the row"
+            $sformatf(
+                "in a %s pass that %s the row (%s)",
+                pass_kind,
+                pick(
+                    writes_row, "writes", "keeps"
+                ),
+                pass_seen
             ),
             "after the pass"
-        ),
-        pick(
-            in_window, {" (", pass_seen, ")"}, ""
         )
     );
     wait_txn(t);
     run_probe(probe_txn(set, 0));
     wait_flips_taken(set, way);
 
-    // A pass that leaves the row as it was may still write it, because the specification
-    // names only the change as a reason to write.
-    if (!in_window || changed) begin
-      expect_delta(ce0, ue0, int'(!in_window), -1, what);
-      if (changed) window_outcome[2]++;
-    end else begin
-      read_counts(ce, ue);
-      tb_note($sformatf("%s: CE +%0d UE +%0d", what, ce - ce0, ue - ue0));
-      if (ce - ce0 > 1) tb_fail($sformatf("%s: CE +%0d, expected at most one", what, ce - ce0));
-      window_outcome[ce-ce0]++;
-    end
+    expect_delta(ce0, ue0, int'(!(in_window && writes_row)), -1, what);
+    if (!in_window) window_outcome[2]++;
+    else window_outcome[int'(!writes_row)]++;
     episodes_run[EPISODE_TAG_WINDOW]++;
   endtask
 
@@ -4604,12 +4619,12 @@ class cml_tb_runner;
     drain();
     while (next < kinds.size()) error_episode(kinds[next++]);
     tb_note($sformatf(
-            "episodes: tag CE %0d, window %0d (row changed %0d, row kept %0d with the flip seen, %0d lost), tag UE %0d, data CE %0d, data UE %0d, WBQ CE %0d, WBQ UE %0d",
+            "episodes: tag CE %0d, window %0d (row written %0d, row kept %0d, flip after the pass %0d), tag UE %0d, data CE %0d, data UE %0d, WBQ CE %0d, WBQ UE %0d",
             episodes_run[EPISODE_TAG_CE],
             episodes_run[EPISODE_TAG_WINDOW],
-            window_outcome[2],
-            window_outcome[1],
             window_outcome[0],
+            window_outcome[1],
+            window_outcome[2],
             episodes_run[EPISODE_TAG_UE],
             episodes_run[EPISODE_DATA_CE],
             episodes_run[EPISODE_DATA_UE],
