@@ -5,12 +5,26 @@ CML_ROOT := $(abspath $(dir $(DESIGN_CONFIG))/..)
 
 # BUILD SIZE
 # full is the 2 MiB slice for make synth, layout the 256 KiB slice for make pnr.
-CML_SIZE ?= full
+# The layout build is too large to place whole, so CML_UNIT picks one of the
+# units that cml_llc instantiates and lays it out on its own.
+CML_SIZE  ?= full
+CML_UNIT  ?=
+CML_UNITS  = cml_req_in cml_tag_pipe cml_mshr cml_data cml_wbq cml_csr cml_blp
 ifeq ($(CML_SIZE),layout)
   export DESIGN_NICKNAME = cml_llc_layout
   export VERILOG_DEFINES = -D CML_LAYOUT_BUILD
+  ifneq ($(CML_UNIT),)
+    ifeq ($(filter $(CML_UNIT),$(CML_UNITS)),)
+      $(error CML_UNIT must be one of $(CML_UNITS))
+    endif
+    export DESIGN_NAME     = $(CML_UNIT)
+    export DESIGN_NICKNAME = $(CML_UNIT)_layout
+  endif
 else ifeq ($(CML_SIZE),full)
   export DESIGN_NICKNAME = cml_llc_full
+  ifneq ($(CML_UNIT),)
+    $(error CML_UNIT is for the layout build only)
+  endif
 else
   $(error CML_SIZE must be full or layout)
 endif
@@ -42,3 +56,22 @@ export ADDITIONAL_LEFS  = $(foreach macro,$(CML_MACROS),$(PLATFORM_DIR)/lef/$(ma
 export ADDITIONAL_LIBS  = $(foreach macro,$(CML_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY  = fake.*
+
+# FLOORPLAN
+# Utilization is per unit. The small units get a low one because their pin
+# count, not their cells, sets the edge length they need.
+CML_UTILIZATION_cml_req_in   = 40
+CML_UTILIZATION_cml_tag_pipe = 40
+CML_UTILIZATION_cml_mshr     = 40
+CML_UTILIZATION_cml_data     = 45
+CML_UTILIZATION_cml_wbq      = 35
+CML_UTILIZATION_cml_csr      = 20
+CML_UTILIZATION_cml_blp      = 20
+
+# Pins may sit on every track, because most units have over 1,000 port bits
+# on a core of about 100 um a side.
+ifneq ($(CML_UNIT),)
+  export CORE_UTILIZATION       = $(CML_UTILIZATION_$(CML_UNIT))
+  export PLACE_DENSITY_LB_ADDON = 0.20
+  export PLACE_PINS_ARGS        = -min_distance 1 -min_distance_in_tracks
+endif

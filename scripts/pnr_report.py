@@ -1,0 +1,130 @@
+#!/usr/bin/env python3
+import argparse
+import re
+import sys
+from pathlib import Path
+
+CORNERS = ("WC", "BC")
+CHECKS = ("setup", "hold")
+COUNTS = ("cells", "macros", "unrouted")
+AREAS = ("cell_area", "macro_area")
+
+
+def stage_logs(work, unit):
+    return work / unit / "logs" / "asap7" / f"{unit}_layout" / "base"
+
+
+def read_signoff(path, problems):
+    """Slack per corner, cells, area and unrouted nets from pnr_signoff.tcl."""
+    figures = {}
+    if not path.is_file():
+        problems.append(f"no sign-off log {path}")
+        return figures
+    for line in path.read_text(errors="replace").splitlines():
+        words = line.split()
+        if not words or words[0] != "signoff":
+            continue
+        key = " ".join(words[1:-1])
+        try:
+            figures[key] = float(words[-1])
+        except ValueError:
+            problems.append(f"unparsed value in '{line.strip()}'")
+    wanted = [f"{corner} {check}" for corner in CORNERS for check in CHECKS]
+    wanted += list(COUNTS) + list(AREAS)
+    for key in wanted:
+        if key not in figures:
+            problems.append(f"no '{key}' in {path}")
+    return figures
+
+
+def read_router_drc(path, problems):
+    """Violation count after the last detailed-route iteration."""
+    if not path.is_file():
+        problems.append(f"no detailed-route log {path}")
+        return None
+    counts = re.findall(r"Number of violations = (\d+)", path.read_text(errors="replace"))
+    if not counts:
+        problems.append(f"no violation count in {path}")
+        return None
+    return int(counts[-1])
+
+
+def read_runtime(folder, problems):
+    """Wall time summed over the stage logs and the largest peak memory."""
+    seconds = 0.0
+    peak_kb = 0
+    found = False
+    for log in sorted(folder.glob("[1-6]_*.log")):
+        text = log.read_text(errors="replace")
+        for stamp, memory in re.findall(
+            r"Elapsed time: ([0-9:.]+)\[h:\]min:sec\..*?Peak memory: (\d+)KB", text
+        ):
+            fields = [float(part) for part in stamp.split(":")]
+            value = 0.0
+            for field in fields:
+                value = value * 60 + field
+            seconds += value
+            peak_kb = max(peak_kb, int(memory))
+            found = True
+    if not found:
+        problems.append(f"no elapsed time in the stage logs of {folder}")
+    return seconds, peak_kb
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Sign-off figures of the per-unit layouts.")
+    parser.add_argument("work", type=Path, help="folder holding one flow folder per unit")
+    parser.add_argument("units", nargs="+", help="units to report")
+    options = parser.parse_args()
+    failed = False
+
+    header = f"{'unit':<13} {'corner':<6} {'setup ps':>9} {'hold ps':>9}"
+    print(header)
+    rows = []
+    for unit in options.units:
+        problems = []
+        folder = stage_logs(options.work, unit)
+        figures = read_signoff(folder / "7_signoff.log", problems)
+        drc = read_router_drc(folder / "5_2_route.log", problems)
+        seconds, peak_kb = read_runtime(folder, problems)
+
+        # CRITERIA
+        for corner in CORNERS:
+            setup = figures.get(f"{corner} setup")
+            hold = figures.get(f"{corner} hold")
+            if setup is not None and hold is not None:
+                print(f"{unit:<13} {corner:<6} {setup:9.1f} {hold:9.1f}")
+            for check, slack in (("setup", setup), ("hold", hold)):
+                if slack is not None and slack < 0:
+                    problems.append(f"negative {check} slack {slack:.1f} ps at {corner}")
+        if drc is not None and drc != 0:
+            problems.append(f"{drc} router DRC violations")
+        unrouted = figures.get("unrouted")
+        if unrouted is not None and unrouted != 0:
+            problems.append(f"{unrouted:.0f} unrouted nets")
+
+        rows.append((unit, figures, drc, seconds, peak_kb))
+        for problem in problems:
+            print(f"FAIL {unit}: {problem}")
+        failed = failed or bool(problems)
+
+    # SIZE AND RUN TIME
+    print()
+    print(f"{'unit':<13} {'cells':>7} {'cell um2':>9} {'macros':>6} {'macro um2':>10} "
+          f"{'DRC':>4} {'unrouted':>8} {'minutes':>7} {'peak GB':>7}")
+    for unit, figures, drc, seconds, peak_kb in rows:
+        def show(key, width, digits):
+            if key not in figures:
+                return f"{'-':>{width}}"
+            return f"{figures[key]:{width}.{digits}f}"
+        print(f"{unit:<13} {show('cells', 7, 0)} {show('cell_area', 9, 1)} "
+              f"{show('macros', 6, 0)} {show('macro_area', 10, 1)} "
+              f"{drc if drc is not None else '-':>4} {show('unrouted', 8, 0)} "
+              f"{seconds / 60:7.1f} {peak_kb / 1048576:7.1f}")
+
+    print("pnr FAIL" if failed else "pnr PASS")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
