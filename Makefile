@@ -47,9 +47,10 @@ formal:
 	FORMAL_BUILD=$(BUILD)/formal FORMAL_JOBS=$(JOBS) bash scripts/formal.sh
 
 # BANK PARALLELISM FIGURE OF THE 2 MIB BUILD
-# The 2 MiB run takes about two minutes, so it stays out of the per-landing test target.
+# With every victim checked the 2 MiB run takes over 15 minutes, so it stays out of the
+# per-landing test target and gets a longer wall-clock limit.
 bank_full:
-	python3 scripts/run_tests.py --jobs $(JOBS) --build $(BUILD)/bank_full --kinds bank-full
+	python3 scripts/run_tests.py --jobs $(JOBS) --build $(BUILD)/bank_full --kinds bank-full --timeout 3600
 
 # BANK FIGURE AGAINST THE PEER WRITE RATE
 # Fixed peer rates and the search for the highest rate with no full controller queue take

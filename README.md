@@ -63,6 +63,8 @@ microarchitecture is described in `doc/microarchitecture.rst`, the design review
 | `dv/unit/` | unit testbenches |
 | `dv/bank/` | DDR5 controller model, peer hint generators and the bank-parallelism tests |
 | `dv/model/` | Murphi protocol models |
+| `dv/formal/` | SymbiYosys harnesses and `.sby` files |
+| `dv/netlist/` | gate-level testbench of the synthesized netlist |
 | `dv/tests.list` | every test run by `make test` |
 | `doc/` | specification and design notes (reStructuredText) |
 | `syn/` | OpenROAD flow configuration and constraints |
@@ -71,13 +73,14 @@ microarchitecture is described in `doc/microarchitecture.rst`, the design review
 
 ## Build and test
 
-The tools are Verilator 5, slang, Yosys with the `read_slang` frontend and Python 3. Synthesis
-also needs the OpenROAD flow scripts with the ASAP7 platform, found through `FLOW_HOME`, and the
-protocol models need `rumur`. Every command runs from the repository root and writes only under
+The tools are Verilator 5, slang, Yosys with the `read_slang` frontend, SymbiYosys with
+Yices and ABC, and Python 3. Synthesis and layout also need the OpenROAD flow scripts with the
+ASAP7 platform, found through `FLOW_HOME`, the netlist test needs Icarus Verilog 13,
+and the protocol models need `rumur`. Every command runs from the repository root and writes only under
 `build/`.
 
 The test command is `make lint test elab`. CI runs it through `bash .ci/run`, and then runs
-`make coverage mutants`.
+`make coverage mutants` and `make formal`.
 
 | command | what it does |
 |---|---|
@@ -86,8 +89,12 @@ The test command is `make lint test elab`. CI runs it through `bash .ci/run`, an
 | `make elab` | Yosys reads each build with the RAM tiles as black boxes and fails on an undriven net, a latch, a logic loop or a multiply driven net. |
 | `make coverage` | Runs the tests with Verilator line and branch coverage and fails below 90% of the RTL's points (exclusions with reasons in `dv/coverage/exclusions.txt`) or on an unhit cover point of the test plan. |
 | `make mutants` | Applies each row of `dv/mutants/table.tsv` (deliberate test bugs) to a copy of `rtl/` and runs the test named in its row. Fails on a survivor that has no written waiver. |
-| `make bank_full` | The bank-parallelism test on the 2 MiB build (about two minutes). |
+| `make formal` | Runs every task of every `dv/formal/*.sby` in parallel, each within 300 s, and fails on anything but a proof or a reached cover. |
+| `make bank_full` | The bank-parallelism test on the 2 MiB build (over 15 minutes with every victim checked, not part of CI). |
+| `make bank_rates` | The bank figure at several peer write rates and at the highest rate with no full controller queue (about seven minutes on 3 jobs, not part of CI). |
 | `make synth` | OpenROAD flow synthesis of the 2 MiB build, slow-corner timing before placement, and the area share of the tracker, hash and search logic. |
+| `make pnr` | OpenROAD flow layout of the 256 KiB build, unit by unit, at both corners, and a check of every unit's routing, DRC and slack (not part of CI). |
+| `make netlist` | Synthesizes the 256 KiB build and runs one directed test on the netlist in Icarus from X (about ten minutes, not part of CI). |
 | `make model` | The Murphi protocol models (not part of CI). |
 | `make clean` | Removes `build/`. |
 
@@ -104,18 +111,66 @@ placement, at the slow corner, with no wire load.
 |---|---|---|---|
 | first read-hit beat after the AR handshake, idle | at most 14 cycles | 11 cycles (both builds) | `make test` (`rd_hit_latency`) |
 | R-channel busy, all-hit random reads, no backpressure | at least 90% | 99.6% | `make test` (`rd_hit_stream_busy`) |
-| distinct banks holding writes when a controller queue starts a drain, search on against off, 16 requesters, write-heavy, footprint four times the slice | at least 20% more | 36.33 against 29.89, +21.5% | `make test` (`bank_spread`, 256 KiB build) |
-| same, 2 MiB build | at least 20% more | 36.24 against 29.89, +21.2% | `make bank_full` |
-| hit rate, search on against off (reads and partial writes) | within 1 point | 25.07% against 24.98% (256 KiB), 25.04% against 24.92% (2 MiB) | `make test`, `make bank_full` |
-| tracker, hash and search logic, share of standard-cell area excluding macros, 2 MiB build | at most 4% | 4.17% (781.7 of 18,759.2 um2: cml_blp 315.3, cml_repl_search 245.2, four lane hashes 49.7 each, set hash 22.7) | `make synth` |
-| worst setup slack at 400 MHz, 2 MiB build | at least 0 | +524 ps, no failing path | `make synth` |
+| distinct banks holding writes when a controller queue starts a drain, search on against off, 16 requesters, write-heavy, footprint four times the slice, 40 peer write-backs per peer every 10,000 cycles | at least 20% more | 36.24 against 29.89, +21.2% (the top-level `search_bank_spread`: 36.24 against 29.75, +21.8%) | `make test` (`bank_spread`) |
+| same, 2 MiB build | at least 20% more | not re-measured: with every victim checked the run took longer than the runner's 900 s limit, which is now 3,600 s. The last figure, before the victim checks and the third area attempt, was 36.24 against 29.89, +21.2% | `make bank_full` |
+| hit rate, search on against off (reads and partial writes) | within 1 point | 25.04% against 24.92% (256 KiB) | `make test`, `make bank_full` |
+| tracker, hash and search logic, share of standard-cell area excluding macros, 2 MiB build | at most 4% | 4.05% (761.2 of 18,786.6 um2: cml_blp 294.8, cml_repl_search 245.2, four lane hashes 49.7 each, set hash 22.7) | `make synth` |
+| worst setup slack at 400 MHz, 2 MiB build | at least 0 | +522 ps, no failing path | `make synth` |
+| layout of the 256 KiB build, unit by unit, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack | see the layout table | `make pnr` |
+| synthesized 256 KiB netlist in Icarus from X | passes, control outputs known after reset | passes: 1,193 cycles after reset, 122 R beats and 26 B responses checked, 15 write-backs; every valid and ready output, `o_hint_valid`, `o_irq` and `o_pready` known from the first reset edge | `make netlist` |
+| formal proofs | proved, or bounded with the depth stated | 20 of 20 tasks pass: every property proved unbounded except those of `cml_req_in`, bounded at depth 12; 125 s on 8 jobs | `make formal` |
+| line and branch coverage of the RTL, cover points of the test plan | at least 90%, every point | 100% of lines and branches with the written exclusions, 36 of 36 cover points | `make coverage` |
+| mutants | every row killed, at most two waived | 30 rows: 29 killed, 0 survived, 1 waived (M08) | `make mutants` |
+| victims checked against the reference model | every victim | 485 to 922 per random top-level run, 139,253 in `bank_spread`, with 98,151 hint banks | `make test` |
 | fill bandwidth, read misses with random IDs, memory latency 52 cycles | none stated | 23.3 bytes a cycle (9.3 GB/s) | `make test` (`miss_stream_bandwidth`) |
 | write-back throughput, eviction-heavy traffic | none stated | 5.5 GB/s | `make test` (`eviction_heavy`) |
+| CI, `bash .ci/run` on a clean clone, 8 cores | at most 30 minutes | 46 min 21 s, exit 0, 127 tests passed, on a machine shared with a layout run (load average up to 14); not measured unloaded | `.ci/run` |
 
-The bank figure depends on the write rate of the fifteen peer hint generators, which the
-requirements do not give. We set 40 write-backs per peer every 10,000 cycles before the first
-measurement. With no peers the gain was 30.5%, and with 100 and 200 write-backs it fell to 15.4%
-and 10.8% (measured on the first version of the search, before the area changes).
+The bank figure depends on the write rate of the fifteen peer slices, which the requirements
+do not give (the test plan says why the target run uses 40). `make bank_rates` measures it at
+other rates on the 256 KiB build, with search on and off, each with the slice's own
+write-back rate in the same run. The last row is the highest peer rate at which no controller
+queue was ever full, found by the fixed search of the test plan.
+
+| peer write-backs per peer every 10,000 cycles | own write-backs every 10,000 cycles, on / off | banks at a drain start, on / off | gain | hit rate on / off | controller queue full (cycles) |
+|---|---|---|---|---|---|
+| 0 | 1,758 / 1,493 | 38.82 / 29.95 | +29.6% | 25.00% / 24.92% | 0 |
+| 40 | 1,766 / 1,493 | 36.24 / 29.89 | +21.2% | 25.04% / 24.92% | 0 |
+| 100 | 1,771 / 1,493 | 34.40 / 29.89 | +15.1% | 25.01% / 24.92% | 0 |
+| 200 | 1,770 / 1,493 | 32.86 / 29.93 | +9.8% | 25.10% / 24.92% | 0 |
+| 691 | 1,773 / 1,493 | 31.11 / 29.86 | +4.2% | 25.07% / 24.92% | 0 |
+
+### Layout
+
+The 256 KiB build synthesizes to about 134,000 cells, more than the 40,000 at which the
+requirements allow a layout by units, and more than one layout run here can hold in memory.
+`make pnr` therefore lays out each of the seven units that `cml_llc` instantiates as its own
+design: `cml_req_in`, `cml_tag_pipe`, `cml_mshr`, `cml_data`, `cml_wbq`, `cml_csr` and
+`cml_blp`. Every run reads `syn/config.mk` with `CML_SIZE=layout` and `CML_UNIT` naming the
+unit, the same source list and define, and `syn/constraints.sdc`, whose input and output delays
+apply to the unit's ports. A path between two units is timed in two halves, each within its own
+side's budget, and the wiring between units and the top-level clock tree are not laid out.
+
+| unit | cells | WC setup | WC hold | BC setup | BC hold | router DRC | unrouted nets | result |
+|---|---|---|---|---|---|---|---|---|
+| `cml_tag_pipe` | 20,764 and 4 macros | +75.0 ps | +30.0 ps | +1,032.4 ps | +30.0 ps | 0 | 0 | passes |
+| `cml_csr` | 4,053 | +798.5 ps | +18.9 ps | +1,150.1 ps | +22.9 ps | 0 | 0 | passes |
+| `cml_blp` | 2,518 | +1,342.3 ps | +24.4 ps | +1,459.8 ps | +39.1 ps | 0 | 0 | passes |
+| `cml_req_in` | about 35,000 | +279.8 ps after global route | | | | | | detailed route not finished |
+| `cml_mshr` | about 31,600 | +486.7 ps after placement | | | | | | placed and through clock tree synthesis, not routed |
+| `cml_wbq` | about 10,600 | | -78.6 ps left by hold repair | | | | | stopped in clock tree synthesis |
+| `cml_data` | about 7,100 and 32 macros | | -639.9 ps left by hold repair | | | | | stopped in clock tree synthesis |
+
+The worst setup path of `cml_tag_pipe` runs from `x_step_r` to `o_victim` of the replacement
+unit. The tag RAM enable, the worst path before placement, is not critical after routing.
+
+## Release state
+
+This is not release 1.0. The formal proofs, the thirty mutants, the victim checks, the netlist
+test and a first `make pnr` have run, but `make pnr` does not pass: four of the seven units are
+not laid out to the end (see the layout table and the known issues).
+
+
 
 ## Known issues
 
@@ -124,16 +179,19 @@ reasoning. None of them is a known data corruption or hang.
 
 | test or item | reason |
 |---|---|
-| area share of the tracker, hash and search logic | Missed after two attempts. The best figure is 4.17% in `make synth` against the 4% target (breakdown in the results table). The first attempt gave 6.00%. The second removed the search's own copy of the tracker, narrowed the lane hashes to the tag bits and simplified the tracker look-up. The 256-bit tracker in `cml_blp` alone is 1.7%. |
-| bank figure against the peer write rate | The +20% target is met at the peer write rate we chose, and missed at higher peer rates (see the results). |
+| area share of the tracker, hash and search logic | Missed after three attempts. The best figure is 4.05% in `make synth` against the 4% target (breakdown in the results table). The attempts gave 6.00%, 4.17% and 4.05%. The third predecoded the tracker's set sources and moved its reset onto the clear lines. A two-level tracker look-up came out larger, because the flow restructures each module with ABC after the `-noabc` mapping. The 256-bit tracker in `cml_blp` alone is 1.6%. Two synthesis runs of unchanged RTL differed by up to 30 um2 in other units, so the share can move by a few hundredths between runs. |
+| bank figure against the peer write rate | The +20% target is met at 40 write-backs per peer every 10,000 cycles, the rate of the target run, and missed from about 50 upward: +19.9% at 50, +15.1% at 100, +9.8% at 200, +6.8% at 320 (about the 33% write time of the reference document) and +4.2% at 691 (`make bank_rates`, and single runs at 50 and 320). The gain comes from the slice's own share of each queue, which shrinks as the peers write more. |
+| layout | `make pnr` does not pass. Three units pass at both corners. `cml_wbq` and `cml_data` stop in clock tree synthesis on hold: the SDC's minimum input delay (50 ps) is taken at the port, while every flop and macro inside a unit sits 250 ps to 1 ns down its clock tree, so each input path needs the whole insertion delay in hold buffers, and the resizer runs out of buffers at -78.6 ps (`cml_wbq`) and -639.9 ps (`cml_data`, whose tree over 32 macros is about 1 ns deep). A trial of `cml_wbq` with the port delays on a virtual clock that carries 250 ps of source latency left no hold violation after global routing and +610.3 ps of setup slack, but was not routed to the end, and that SDC change is not committed because the latency would differ per unit. `cml_req_in` and `cml_mshr` were not routed to the end in the time available: detailed routing took up to 10 GB and 161 minutes per unit here. |
 | fill bandwidth below 12.8 GB/s | `miss_stream_bandwidth` reaches 9.3 GB/s with random IDs, where same-ID reads wait for each other as the ordering rules require. No target is stated for it. |
-| layout not run | `make pnr` (256 KiB build) has not been run, so routing, DRC and post-layout timing at both corners are unknown. The timing figures come from synthesis before placement. The tag RAM enable is driven from the issue decision and the MSHR check, the worst path before placement, and may need a register stage once wires are known. |
-| gate-level simulation not run | The synthesized netlist has not been simulated in Icarus from X. |
-| formal proofs | No SymbiYosys proof has landed yet, so `make formal` does not exist and ordering, exclusive ownership and progress rest on simulation, the unit assertions and the Murphi models. |
-| mutants M08 and M15 | Waived in the table. Both change the reset value of a register that is never read before it is written. M08 was shown equivalent by an SBY miter under a protocol assumption that no assertion states yet, and M15 by the Yosys `equiv_induct` flow. Neither was proved by eqy or mcy. |
+| bounded front-end proof | The proof of `cml_req_in` (B order per ID, and the issue-stage and FIFO rules inside it) is bounded at 12 cycles after reset, because its k-induction did not finish in 300 s. The write data buffer is a black box in that proof, so W data is checked by simulation only. The other proofs are unbounded. |
+| WBQ data in the proofs | The WBQ proof cuts out its beat banks and decoder, so the data sent on W and its error flags are checked by simulation only. |
+| mutant M08 | Waived in the table. It changes the reset value of `search_r`, which is only read in lane cycles, and every lane cycle follows a load since reset. That assumption is now the assertion `a_search_loaded`, run in every simulation. eqy (sby strategy, depth 8) did not prove it: with `search_r` matched its partition is not equivalent, and with it unmatched the partition of `o_move` is not equivalent, because a partition sees the load input as free. M15, waived before, is now killed by the WBQ's invariant that a free entry holds no pin. On M15, eqy proved 525 of 768 partitions in 25 minutes without deciding the rest. |
+| swept tag flips in tag_error_mid_traffic | The sweep of tag flips over the cycles of one pass accepts at most one event per flip. `random_errors` checks the same window exactly, by the rule of the interface specification on which passes write the tag row. |
+| write-back error responses in random traffic | `random_errors` injects fill errors and array errors, but no write-back B errors, which only `wb_bresp_error` and the maintenance tests cover. |
+| CI time | The one run of `.ci/run` on a clean clone took 46 min 21 s (lint, test and elab about 10 min, coverage 14 min, mutants 21 min, formal 2 min) while a layout run used six cores, against the 30-minute aim. It was not repeated on an idle machine, so whether CI stays within 30 minutes is not known. |
 | fill beats share one input buffer | A fill beat that waits for its victim op holds RREADY low for every ID. The wait is bounded because victim ops never wait for fills. |
 | read-modify-write | A partial write hit holds later ops of its set and way until its write is done, so a stream of partial-write hits runs at two thirds of the pass rate. |
 | tag error reporting | One tag error event is logged per pass, so a row with two bad entries is under-counted. |
 | poisoned word with a further bit error | Decodes as correctable and is miscorrected, the usual limit of SECDED. |
 | line coverage | Verilator counts statement blocks, so continuous assignments are not measured by `make coverage`. |
-| victim prediction | The reference model predicts victims exactly only when requests to a set are issued one at a time. Concurrent traffic is checked for data, order and exactly-once write-back. Array errors are injected only while the set is idle. |
+| netlist test payloads | `make netlist` checks response and address fields (`o_s_bresp`, `o_s_rresp`, `o_s_rlast`, the IDs, `o_hint_bank`, the master address and data) only while their valid is high. They are unknown until first use after reset, which AXI allows. |
