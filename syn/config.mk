@@ -74,4 +74,10 @@ ifneq ($(CML_UNIT),)
   export CORE_UTILIZATION       = $(CML_UTILIZATION_$(CML_UNIT))
   export PLACE_DENSITY_LB_ADDON = 0.20
   export PLACE_PINS_ARGS        = -min_distance 1 -min_distance_in_tracks
+  # Virtual IO clocks with the unit's own insertion delay, set after clock
+  # tree synthesis, with the tree's timing repair run after them (see
+  # syn/constraints.sdc and syn/io_latency.tcl).
+  export CML_IO_CLOCKS          = 1
+  export SKIP_CTS_REPAIR_TIMING = 1
+  export POST_CTS_TCL           = $(CML_ROOT)/syn/io_latency.tcl
 endif
