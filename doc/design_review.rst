@@ -1,14 +1,14 @@
 Canmore-LLC design review
 =========================
 
-Before design work started, the slice plan was given, with the requirements, to reviewers who
+Before design work started, the slice plan was given, with the specification, to reviewers who
 had no part in it. They worked concrete cases through the plan, recomputed its budgets and
 reported only faults they could show with a failing case. Rows DR1 to DR14 are their findings,
 each with the fix now in the design.
 
 Rows DR15 to DR17 came later, from working further cases through the refined plan on paper.
-Their fixes held for the plan and are in the design as built. The tests in each row cover
-them.
+Their fixes held for the plan and are in the design as built, and the tests in their rows
+check them.
 
 Rows DR18 to DR20 were found after the plan. DR18 is a rule that writing the protocol models
 decided (see the protocol models document, section Decisions the specification must state).
@@ -16,8 +16,14 @@ DR19 is a deadlock that the unit testbench of the register block found in the fi
 the maintenance sequencer. DR20 is a case of the bank-aware search that was accepted and stated
 in the interface specification when the search was built.
 
-The last column names the test or make target that covers the row. Tests are named as in the
+The last column names the test or make target that checks the row. Tests are named as in the
 test list, and each is described in the test plan. A row is closed only when its test passes.
+
+The tests of DR4, DR10, DR12 and DR13 run the failing case and print its figure, but they
+have no pass limit yet, so these rows are measured and not closed.
+
+The DR6 rule is proved in ``make formal``, but its directed test is not known to reach the
+failing case.
 
 .. list-table::
    :header-rows: 1
@@ -58,7 +64,7 @@ test list, and each is described in the test plan. A row is closed only when its
        runs at one read per four cycles.
      - medium
      - For a hit the hold ends at T1, because its data op is in pass order from then on.
-     - ``same_id_hit_stream``
+     - ``same_id_hit_stream`` (R busy measured, no pass limit)
    * - DR5
      - A WRAP read from beat 1 followed by an INCR read wants bank 0 twice in one cycle.
      - low
@@ -70,7 +76,10 @@ test list, and each is described in the test plan. A row is closed only when its
      - high
      - At the end of the walk the occupied WBQ entries are recorded, and done waits for all
        of their B responses.
-     - ``clean_all_aw_stall``, ``random_maintenance``
+     - ``cml_csr_maint`` proof in ``make formal`` (four WBQ entries, four-step walk).
+       ``clean_all_aw_stall`` and ``random_maintenance`` run clean-all with AW stalls, but
+       neither is known to reach the end of a walk while such an entry waits with its AW
+       stalled.
    * - DR7
      - An uncorrectable word is written back with its strobe low, memory keeps stale data,
        and a later miss returns it with OKAY.
@@ -99,7 +108,8 @@ test list, and each is described in the test plan. A row is closed only when its
      - high
      - A four-entry ID wait buffer takes ID-held reads off the queue head and keeps per-ID
        order.
-     - ``random_id_miss_mix``, ``id_wait_buffer_full``, ``cml_req_in_tb``
+     - ``random_id_miss_mix`` (issue rate measured, no pass limit),
+       ``id_wait_buffer_full``, ``cml_req_in_tb``
    * - DR11
      - Tracker, hash and eight search lanes were estimated at 9 to 10% of standard-cell area,
        against the 4% target.
@@ -116,14 +126,16 @@ test list, and each is described in the test plan. A row is closed only when its
      - WBQ data split into two beat banks. The data array banks were rechecked: misses at the
        12.8 GB/s share fill them exactly, and a DIRTY miss comes at most once per four-cycle
        beat.
-     - ``eviction_heavy``
+     - ``eviction_heavy`` (write-back throughput measured, no pass limit, forwards not
+       counted)
    * - DR13
      - An MSHR lives about 73 cycles, so 32 trackers carry only 11.2 GB/s at 150 ns of memory
        latency.
      - medium
      - The AR leaves at W, and only the fill beat write waits for the victim op. The figure is
        stated against the 150 ns total miss latency.
-     - ``miss_stream_bandwidth``
+     - ``miss_stream_bandwidth`` (fill bandwidth measured with random IDs, no pass limit).
+       In ``make test`` it stays below 12.8 GB/s.
    * - DR14
      - T1 ran SECDED, then the lane hash, the 256:1 select and the key compare after the
        macro read, about 2.3 to 2.7 ns.

@@ -612,8 +612,11 @@ cycle.
 The sweep has a counter and a pointer, both zero after reset. While ``INTERVAL`` is zero the
 counter stays at zero. Otherwise, in a cycle where the counter is at least ``INTERVAL`` - 1,
 the sweep clears the bit at the pointer, adds one to the pointer (modulo 256) and zeroes the
-counter. In every other cycle the counter counts up by one. With the sweep on, no bit stays
-set longer than 256 x ``INTERVAL`` cycles after its last set.
+counter. In every other cycle the counter counts up by one.
+
+The sweep is the tracker's age timeout. It keeps no age per bit. With the sweep on, a bit is
+cleared at the latest 256 x ``INTERVAL`` cycles after it was last set. It can be cleared
+sooner, even in the cycle after the set if the sweep reaches that bit then.
 
 The outgoing hint is at most one pulse per two cycles. Its sequence of banks is the bank hash
 of the write-back lines in the order in which they were selected. That is also the AW order,
@@ -867,6 +870,13 @@ stored with a fixed code that always decodes as uncorrectable.
 A victim read copies the stored words with their check bits into the WBQ and logs nothing.
 An error in victim data is found and logged by the WBQ when it sends the word on W or forwards
 it to a fill.
+
+A double-bit error in the entry of a DIRTY way loses that line's data. The tag cannot be
+trusted, so the line's address is unknown beyond its set, and the line cannot be written back.
+The loss is reported only through the error log (``ERR_TAG_UE`` with the set and way) and the
+``UE`` bit of ``IRQ_STATUS``, which raises ``o_irq`` when enabled. A later read of that address
+misses and returns the older data of memory, or of a WBQ entry still holding the line, with
+OKAY.
 
 A double-bit error in the entry of a reserved way is handled like any other, so the entry is
 written back INVALID, unless the same pass rewrites it (a write attaching to the way's MSHR

@@ -199,10 +199,10 @@ first bank at step 0 and the other at step 1, and the first beat leaves its bank
 victim op or a fence retires at step 4. An idle read hit has its first R beat 5 cycles after
 the op is pushed.
 
-The first synthesis of the 2 MiB build had the banks at a read latency of 1 and failed timing
-with a worst slack of -4133.7 ps. The path was the fan-out of address and controls into the
-128 data macros of a bank. With the stages the worst slack is +522 ps before placement, at the
-slow corner.
+The first ``make synth`` run of the 2 MiB build had the banks at a read latency of 1 and failed
+timing with a worst slack of -4133.7 ps. The path was the fan-out of address and controls into
+the 128 data macros of a bank. With the stages ``make synth`` reports a worst slack of +522 ps
+before placement, at the slow corner.
 
 The data-op queue holds ``OPQ_DEPTH`` (8) ops in order. It takes every push without a ready:
 pipe op 0, pipe op 1 and then the MSHR op, all in one cycle if need be. The credits above keep
@@ -449,7 +449,11 @@ room for those and for fill beats that take bank cycles.
 MSHR count: 12.8 GB/s x 150 ns / 64 bytes is 30 lines in flight, so we have 32. An MSHR lives
 for the memory latency plus about 8 cycles (I to W, two beats, encode and bank write,
 completion). With the AR sent at W, the 32 trackers carry 12.8 GB/s when the memory part of
-the miss latency is about 130 ns, which is the 150 ns miss latency of the requirements.
+the miss latency is about 130 ns, which is the specification's 150 ns miss latency.
+
+No run has shown this budget yet. ``miss_stream_bandwidth`` in ``make test`` uses random IDs,
+measures less than 12.8 GB/s and has no pass limit. The shortfall is listed with the known
+issues.
 
 Data banks: the two banks give one line op per cycle. A clean read miss costs a fill and a
 replayed read, two line ops, so misses at 12.8 GB/s (one line per two cycles) fill the banks.
@@ -466,10 +470,11 @@ are counted in ``cml_csr``. ``make synth`` measures 4.05%, so the target is miss
 synthesis gave 6.00%. The second attempt removed the search's own copy of the tracker,
 narrowed the lane hashes to the tag bits and simplified the tracker look-up (4.17%). The third
 predecoded each set source of the tracker as two one-hot halves of the bank ID and let reset
-act through the clear lines instead of a reset term on every tracker flop (4.05%). A
-two-level tracker look-up built from 16-bit groups came out larger (256.0 against 245.2 um2),
-because the flow still restructures every module with ABC after the ``-noabc`` mapping, so it
-was not kept. The tracker alone is 1.6%. The miss is listed with the known issues.
+act through the clear lines instead of a reset term on every tracker flop (4.05%). We also
+tried a two-level tracker look-up built from 16-bit groups, once, with the ``make synth`` flow
+on a copy of the RTL. It was not kept, because ``cml_repl_search`` came out larger (256.0
+against 245.2 um2). The flow still restructures every module with ABC after the ``-noabc``
+mapping. The tracker alone is 1.6%. The miss is listed with the known issues.
 
 Clock: 2.5 ns. The deepest planned paths are a lane (raw tag bits, masked parity, 256:1
 select, key compare) and the 32-entry MSHR CAM with the reserved-way mask, both at T1. The

@@ -68,8 +68,8 @@ The model checks these properties in every state:
   after which no request is issued, and a drain state with no enabled transition is reported
   as a deadlock. Every transition in a drain finishes queued work, so the drain cannot loop.
 
-We also tried Rumur's ``liveness`` property for the last item. Its proof ran at about ten
-states per second on a 4.9 million state space, so we use the drain flag instead.
+We check the last item with the drain flag rather than Rumur's ``liveness`` property, so it is
+a safety check made in the same state search as the others.
 
 Cycle model
 -----------
@@ -105,8 +105,9 @@ cycles in a row that change nothing are reported as a deadlock.
 Results
 -------
 
-Both models pass. The run times are the range over three runs with two threads on a shared
-machine.
+Both models pass in ``make model``. The figures below are from three runs of that target, with
+two threads on a shared machine, made when the models were written. The models have not
+changed since.
 
 .. list-table::
    :header-rows: 1
@@ -236,5 +237,5 @@ What the models leave out
   pending, so it does not show that the ``2 * busy + 3`` and ``2 * busy + 1`` credits are tight.
   Lowering either by one gave no counterexample, and the overflow is checked only by the RTL
   assertions.
-- Neither model measures the completion bound of the requirements. The drain checks show
+- Neither model measures the specification's completion bound. The drain checks show
   progress, not a number of cycles.

@@ -9,15 +9,15 @@ package cml_bank_pkg;
   localparam int unsigned DRAIN_START = 40;
   localparam int unsigned DRAIN_STOP = 8;
 
-  // Write costs in 2.5 ns cycles: 3.3, 20 and 80 ns in the bank-aware replacement reference,
-  // section 1.
+  // Write costs in 2.5 ns cycles: 3.3, 20 and 80 ns in Bank-Aware Replacement Decisions
+  // (BARD), section 1.
   localparam int unsigned COST_OTHER_GROUP = 2;
   localparam int unsigned COST_SAME_GROUP = 8;
   localparam int unsigned COST_ROW_CONFLICT = 32;
 
   // A row hit in the bank just written still waits for the same-bank-group turnaround, so it
-  // is charged like another bank of that group. The bank-aware replacement reference, section
-  // 5.2, gives 20 ns for a DDR5 row-hit write.
+  // is charged like another bank of that group. Bank-Aware Replacement Decisions (BARD),
+  // section 5.2, gives 20 ns for a DDR5 row-hit write.
   localparam int unsigned COST_ROW_HIT = 8;
 
   // Rows are PA[39:25], the bits above the first XOR term of the reset hash.
