@@ -1,7 +1,7 @@
 Canmore-LLC test plan
 =====================
 
-The slice is verified at the top level against one transaction-level reference model, and
+The slice is tested at the top level against one transaction-level reference model, and
 the units with the hardest internal rules also get testbenches of their own. The model and
 every top-level test are written from the slice interface specification, without reading the
 RTL. Where a test and the RTL disagree, the specification decides which one is fixed.
@@ -68,19 +68,20 @@ The bank testbench (``cml_bank_tb``) is a second top level for the bank-aware se
 requesters drive the slave port. A DDR5 controller model on the master port keeps one write
 queue per channel with the sizes and costs above and sends the controller clears, and fifteen
 peer slices write into the same queues and announce their banks on the peer inputs. The
-testbench measures the bank figure of the requirements. The reference model's victim checker
+testbench measures the specification's bank figure. The reference model's victim checker
 predicts every victim under the sixteen-requester traffic, and the testbench compares the
 order and data of every write-back with it. Every test ends by reading back the lines it
 wrote.
 
-The requirements give no write rate for the fifteen peer slices. ``bank_spread`` assumes 40
-write-backs per peer every 10,000 cycles, so the peers together write a third as often as the
-slice itself (about 1,770), the four channels spend about 12% of their time writing, and three
-quarters of each queue at a drain start comes from the slice. Sixteen slices at the slice's
-own rate would need more than the four channels can drain at one write every 2 cycles each.
-The reference document's 33% write time for typical workloads corresponds to about 320
-write-backs per peer. The rate is therefore a choice, not a derived figure, and ``make
-bank_rates`` measures the figure at other rates.
+The specification gives no write rate for the fifteen peer slices. ``bank_spread`` assumes 40
+write-backs per peer every 10,000 cycles. In its ``make test`` run the peers together write a
+third as often as the slice itself (about 1,770), the four channels spend about 12% of their
+time writing, and three quarters of each queue at a drain start comes from the slice. Sixteen
+slices at the slice's own rate would need more than the four channels can drain at one write
+every 2 cycles each. The 33% write time for typical workloads in Bank-Aware Replacement
+Decisions (BARD), section 1, corresponds to about 320 write-backs per peer. The rate is
+therefore a choice, not a derived figure, and ``make bank_rates`` measures the figure at other
+rates.
 
 Top-level tests
 ---------------
@@ -194,18 +195,38 @@ Performance
        busy over the measurement window. Target: at least 90%.
      -
    * - ``same_id_hit_stream``
-     - All-hit reads with one ARID: R busy, compared with ``rd_hit_stream_busy``.
+     - All-hit reads with one ARID, otherwise as ``rd_hit_stream_busy``: R busy. Target: at
+       least 90%, the R-channel target of the interface specification (section Performance
+       targets), which applies to one ID as to many.
      - DR4
    * - ``random_id_miss_mix``
-     - Random 8-bit IDs with a miss-heavy mix: read issue rate and per-ID order.
+     - Random 8-bit IDs, seven reads in ten missing on new lines, memory read latency 52
+       cycles: read issue rate (AR handshakes per cycle), mean fills in flight, per-ID order by
+       the port checker. Limit: above 0.23 reads per cycle, the rate that the design review
+       gives for this mix with about 17 misses pending when a held read blocks the AR queue
+       head (row DR10). Neither the design review nor the microarchitecture states a rate for
+       the design with the ID wait buffer, so the limit only detects the failing case.
      - DR10
    * - ``miss_stream_bandwidth``
-     - Read misses only, memory read latency 52 cycles (130 ns): fill bandwidth against
-       12.8 GB/s (one line per two cycles).
+     - Read misses only, random IDs, memory read latency 52 cycles (130 ns): fill bandwidth.
+       The figure is printed with no limit, because random IDs add same-ID waits that the
+       target does not cover. ``miss_stream_bandwidth_ids`` holds the limit.
+     - DR13
+   * - ``miss_stream_bandwidth_ids``
+     - 1,024 read misses to distinct lines, with an ARID reused only every 256 reads and
+       checked to be free by then, memory read latency 52 cycles (130 ns): fill bandwidth
+       over the fills between the first and last 128, and the latency of one idle miss from
+       AR handshake to RLAST. Target: at least 32 bytes a cycle (12.8 GB/s at 400 MHz), which
+       the 32 trackers must carry over about 150 ns of miss latency. The microarchitecture
+       (section Budgets, MSHR count) gives a memory latency of 130 ns as that point.
      - DR13
    * - ``eviction_heavy``
-     - Write-heavy traffic over four times the capacity with forwards from the WBQ:
-       write-back throughput, WBQ port assertions, memory contents.
+     - Write-heavy traffic over four times the capacity. One request in ten is a read of a
+       recent victim, taken where possible from the lines that the reference model holds in
+       the WBQ. Checks: at least one line read while its write-back waits in the WBQ is
+       served with no AR on the master port (a forward), WBQ port assertions, memory
+       contents. Write-back throughput is printed with no limit, because no document states
+       one. The microarchitecture's one DIRTY miss per four cycles is a ceiling, not a target.
      - DR12
    * - ``search_bank_spread``
      - Sixteen requesters, write-heavy mix, footprint four times the slice, run with
@@ -247,6 +268,13 @@ Misses, trackers and the write-back buffer
    * - ``wbq_forward``
      - Miss to a line whose write-back is held by AWREADY low: no AR, data from the WBQ, then
        the write-back completes.
+     -
+   * - ``wbq_full_credit_hold``
+     - A set full of DIRTY lines, then AWREADY held low and twenty full-line writes to other
+       lines of the set, each evicting a DIRTY line: at most 16 of the writes complete while
+       AW is stalled, because every request waits at issue once all WBQ entries are busy.
+       After the release every write completes, and the read-back and the memory check
+       after clean-all see the newest data.
      -
    * - ``wbq_pin_b_race``
      - A miss hits a WBQ entry whose B arrives in the cycle of the lookup, the cycle after and
@@ -346,8 +374,13 @@ Maintenance and registers
        ``DONE``, ``CLEANALL_DONE`` interrupt, duration within the bound.
      -
    * - ``clean_all_aw_stall``
-     - Clean-all with AWREADY stalled and a line that was DIRTY at GO evicted by traffic ahead
-       of the walk: ``DONE`` waits for that write-back.
+     - Line D is DIRTY at GO in the last set, which the walk reaches last. The walk's own
+       write-backs (four lines of set 3) are answered first. A read miss then evicts D with
+       AWREADY held low, and no other line is DIRTY, so no write-back queues behind the AW of
+       D. Checks: all ``SETS`` x 16 steps of the walk finish within the clean-all bound
+       (interface specification, section Completion bound) with D still held, and ``BUSY``
+       stays 1 and ``DONE`` 0. After AWREADY is released, ``DONE`` comes only after the B of
+       D, and memory then holds every write answered before GO.
      - DR6
    * - ``clean_all_misses_in_flight``
      - Clean-all while misses are outstanding, including write misses: reserved ways are
@@ -410,7 +443,11 @@ Errors
        corrected by a hit and the line is still written back later. A CE in the reserved way
        is found by a request waiting on its MSHR. A UE in a DIRTY way is taken as INVALID by
        the next miss with no write-back, and a UE in a CLEAN way is found by a hit. Flips
-       swept over the cycles of one pass give at most one event each.
+       swept over the cycles of one pass each give exactly one event, except a flip that lands
+       between the row read and the row write of a pass that writes the row, which gives none.
+       The pass state at the flip comes from the victim checker, as in ``random_errors``. The
+       last eight flips follow write hits at 0 to 7 cycles after the handshake, so they cross
+       both ends of that window.
      - DR20
 
 Random
@@ -443,8 +480,17 @@ Random
        the specification. Data and WBQ CEs give corrected data and one CE per beat read, forward or W send.
        Double flips give SLVERR, WUSER poison and their UE counts. A tag UE is logged at its
        way, and its line is dropped without write-back and read back with memory's older
-       data. Write-back error responses are not injected here (see ``wb_bresp_error``).
-     -
+       data. The memory model also answers a random share of write-backs under this traffic
+       with SLVERR or DECERR, and stops doing so while an episode drains.
+       A second phase follows a clean-all, so no DIRTY line is left, and runs traffic over
+       fresh lines with no poison in windows that start and end on a drained slice. In each
+       window the UE count equals the number of B errors, the log holds ``ERR_WB_RESP`` with
+       the line of the first one and way 0, and the UE status bit and ``o_irq`` follow the
+       enable. Some windows run a set/way operation or a clean-all on a fenced set while the
+       other write-backs answer OKAY. ``FAIL`` is then expected exactly when the operation's
+       own write-back gets an error, or when a traffic write-back whose B is held until the
+       step has passed W gets one.
+     - DR17
    * - ``random_maintenance``
      - As ``random_mix`` with set/way operations and clean-alls at random times.
      - DR6

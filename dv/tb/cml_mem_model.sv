@@ -91,6 +91,7 @@ module cml_mem_model
   logic [1:0] rresp_error[line_addr_t];  // beats answered SLVERR until the line is written back
   logic [1:0] bresp_error[line_addr_t];  // B response for write-backs of the line
   bit b_hold[line_addr_t];  // B withheld while set
+  int unsigned b_error_pct = 0;  // other write-backs answered SLVERR or DECERR at random
 
   // IMAGE
   line_data_t image_data[line_addr_t];
@@ -110,6 +111,7 @@ module cml_mem_model
   cml_mem_rd ar_log[$];
   cml_wb_rec wb_q[$];  // write-backs complete on W, for the checker
   cml_wb_rec b_q[$];  // write-backs answered, for the checker
+  cml_wb_rec b_error_log[$];  // write-backs answered with an error, in B order
   int unsigned ar_count = 0;
   int unsigned aw_count = 0;
   int unsigned wb_count = 0;
@@ -341,7 +343,9 @@ module cml_mem_model
         image_data[rec.line] = rec.data;
         image_poison[rec.line] = rec.poison;
         if (rresp_error.exists(rec.line)) rresp_error.delete(rec.line);
-        rec.bresp   = bresp_error.exists(rec.line) ? bresp_error[rec.line] : RESP_OKAY;
+        rec.bresp = bresp_error.exists(rec.line) ? bresp_error[rec.line] : RESP_OKAY;
+        if (!bresp_error.exists(rec.line) && b_error_pct > 0 && roll(b_error_pct))
+          rec.bresp = roll(50) ? RESP_SLVERR : RESP_DECERR;
         rec.t_ready = cycle_count + longint'(delay(b_latency, b_jitter));
         if (controller_on) begin
           queued_write_t entry;
@@ -363,6 +367,7 @@ module cml_mem_model
         b_cur.t_b = cycle_count;
         tb_trace($sformatf("memory B id %0d line %010h", b_cur.id, b_cur.line));
         b_q.push_back(b_cur);
+        if (b_cur.bresp != RESP_OKAY) b_error_log.push_back(b_cur);
         b_cur = null;
       end
       if (!(o_bvalid && !i_bready)) begin

@@ -623,6 +623,7 @@ class cml_tb_runner;
     real busy;
     hit_stream(1, 0, 600, busy);
     $display("figure rd_busy_same_id_percent %0.1f", busy);
+    if (busy < 90.0) tb_fail($sformatf("R busy %0.1f%% with one ARID, target 90%%", busy));
     final_check(0);
   endtask
 
@@ -1021,6 +1022,57 @@ class cml_tb_runner;
     final_check(0);
   endtask
 
+  task test_miss_stream_bandwidth_ids();
+    cml_axi_txn stream[$];
+    cml_axi_txn t;
+    longint done[$];
+    int ar_base;
+    int skip;
+    real bytes_per_cycle;
+    quiet_knobs();
+    bound_on = 1;
+    u_mem.rd_latency = 52;
+    u_mem.rd_jitter = 0;
+
+    // Idle miss
+    t = read_txn(line_at(set_at(0), 8), 0, 1, BURST_INCR, 8'h00);
+    issue(t);
+    wait_txn(t);
+    drain();
+    $display("figure idle_miss_latency_ns %0.1f", 2.5 * real'(t.t_last - t.t_addr + 1));
+
+    // An ARID comes back only every 256 reads, long after its previous read has finished
+    ar_base = u_mem.ar_log.size();
+    for (int i = 0; i < 1024; i++) begin
+      t = read_txn(line_at(set_at(i), i / SETS), 0, 1, BURST_INCR, axi_id_t'(i));
+      issue(t);
+      stream.push_back(t);
+    end
+    wait_all(stream);
+    if (u_mem.ar_log.size() - ar_base != 1024) begin
+      tb_fail($sformatf("%0d fills for 1024 distinct misses", u_mem.ar_log.size() - ar_base));
+    end
+    for (int i = 256; i < stream.size(); i++) begin
+      if (stream[i].t_addr <= stream[i-256].t_last) tb_fail("test setup: ARID reused while open");
+    end
+
+    // Steady state, without the first and last 128 fills
+    for (int i = ar_base; i < u_mem.ar_log.size(); i++) done.push_back(u_mem.ar_log[i].t_done);
+    done.sort();
+    skip = 128;
+    bytes_per_cycle = 64.0 * real'(done.size() - 1 - 2 * skip) /
+        real'(done[done.size()-1-skip] - done[skip]);
+    $display("figure fill_ids_bytes_per_cycle %0.2f", bytes_per_cycle);
+    $display("figure fill_ids_gbytes_per_s %0.2f", bytes_per_cycle * 0.4);
+    if (bytes_per_cycle < 32.0) begin
+      tb_fail($sformatf(
+              "fill bandwidth %0.2f bytes a cycle with distinct IDs, target 32 (12.8 GB/s)",
+              bytes_per_cycle
+              ));
+    end
+    final_check(0);
+  endtask
+
   task test_eviction_heavy();
     cml_axi_txn t;
     cml_axi_txn group[$];
@@ -1031,6 +1083,12 @@ class cml_tb_runner;
     longint finish;
     real bytes_per_cycle;
     int s;
+    line_addr_t line;
+    line_addr_t recent;
+    cml_axi_txn reads[$];
+    bit queued_in_wbq[$];  // the read was queued while its line waited in the WBQ
+    bit forwarded[line_addr_t];
+    int ars;
     quiet_knobs();
     bound_on = 1;
     u_mem.rd_latency = 20;
@@ -1054,8 +1112,18 @@ class cml_tb_runner;
       s = $urandom_range(7);
       throttle(32);
       if ($urandom_range(9) == 0) begin
-        t = read_txn(line_at(sets[s], next_k[s] - 16 - $urandom_range(3)), 0, 1, BURST_INCR,
-                     rand_id());
+        // Prefer a recent victim whose write-back the model still holds in the WBQ
+        line = line_at(sets[s], next_k[s] - 16 - $urandom_range(3));
+        for (int k = next_k[s] - 1; k >= 0 && k >= next_k[s] - 40; k--) begin
+          recent = line_at(sets[s], k);
+          if (model.wbq_pending.exists(recent) && model.wbq_pending[recent] > 0) begin
+            line = recent;
+            break;
+          end
+        end
+        t = read_txn(line, 0, 1, BURST_INCR, rand_id());
+        reads.push_back(t);
+        queued_in_wbq.push_back(model.wbq_pending.exists(line) && model.wbq_pending[line] > 0);
       end else begin
         t = write_txn(line_at(sets[s], next_k[s]), 0, 1, BURST_INCR, rand_id(), STRB_FULL);
         next_k[s]++;
@@ -1071,6 +1139,27 @@ class cml_tb_runner;
     $display("figure wb_gbytes_per_s %0.2f", bytes_per_cycle * 0.4);
     tb_note($sformatf("%0d write-backs in %0d cycles", u_mem.wb_count - wb_base, finish - start + 1
             ));
+
+    // Forwards: a line waiting in the WBQ when its read was queued, and no AR for it until the
+    // read finished
+    foreach (reads[i]) begin
+      if (!queued_in_wbq[i]) continue;
+      ars = 0;
+      foreach (u_mem.ar_log[j]) begin
+        if (u_mem.ar_log[j].line == reads[i].line() && u_mem.ar_log[j].t_ar >= reads[i].t_queue &&
+            u_mem.ar_log[j].t_ar <= reads[i].t_last) begin
+          ars++;
+        end
+      end
+      if (ars == 0) forwarded[reads[i].line()] = 1;
+    end
+    $display("figure wbq_forwards %0d", forwarded.num());
+    tb_note($sformatf(
+            "%0d reads, %0d queued while their line was in the WBQ",
+            reads.size(),
+            queued_in_wbq.sum() with (int'(item))
+            ));
+    if (forwarded.num() == 0) tb_fail("no read was served from the write-back buffer");
     final_check(1);
   endtask
 
@@ -1643,12 +1732,16 @@ class cml_tb_runner;
     longint first;
     longint last;
     int fresh;
+    int ar_base;
+    real rate;
+    real in_flight;
     quiet_knobs();
     bound_on = 1;
     u_mem.rd_latency = 52;
     for (int i = 0; i < 64; i++) hits.push_back(line_at(set_at(i), 0));
     warm(hits);
-    fresh = 0;
+    ar_base = u_mem.ar_log.size();
+    fresh   = 0;
     for (int n = 0; n < 1500; n++) begin
       if ($urandom_range(99) < 70) begin
         t = read_txn(line_at(set_at(64 + fresh), 1 + fresh / SETS), 0, 1, BURST_INCR, rand_id());
@@ -1663,7 +1756,20 @@ class cml_tb_runner;
     first = stream[0].t_addr;
     last  = 0;
     foreach (stream[i]) if (stream[i].t_addr > last) last = stream[i].t_addr;
-    $display("figure read_issue_per_cycle %0.3f", real'(stream.size()) / real'(last - first + 1));
+    rate = real'(stream.size()) / real'(last - first + 1);
+
+    // Mean fills outstanding at the master port over the stream
+    in_flight = 0.0;
+    for (int i = ar_base; i < u_mem.ar_log.size(); i++) begin
+      in_flight += real'(u_mem.ar_log[i].t_done - u_mem.ar_log[i].t_ar + 1);
+    end
+    in_flight = in_flight / real'(u_mem.last_r - u_mem.ar_log[ar_base].t_ar + 1);
+    $display("figure read_issue_per_cycle %0.3f", rate);
+    $display("figure fills_in_flight %0.1f", in_flight);
+    if (rate <= 0.23) begin
+      tb_fail($sformatf(
+              "%0.3f reads a cycle, no better than the 0.23 of a blocked AR queue head", rate));
+    end
     final_check(0);
   endtask
 
@@ -2050,36 +2156,101 @@ class cml_tb_runner;
 
   task test_clean_all_aw_stall();
     int unsigned set;
+    line_addr_t d;
+    line_addr_t early[4];
     logic [31:0] status;
     longint t_go;
+    longint t_walk;
+    longint t_release;
+    longint limit;
+    int steps;
     line_addr_t keys[$];
     cml_axi_txn t;
-    model.seq_mode = 0;
+    predictable();
+    quiet_knobs();
+
+    // D is DIRTY in the last set, which the walk reaches last. Set 3 holds the walk's own
+    // write-backs, taken early.
     set = SETS - 1;
-    for (int k = 0; k < 16; k++) do_write_full(line_at(set, k));
-    for (int k = 0; k < 4; k++) do_write_full(line_at(3, k));
+    d   = line_at(set, 0);
+    seq(write_txn(d, 0, 1, BURST_INCR, rand_id(), STRB_FULL));
+    if (model.find_way(set, d) != 0) tb_fail("test setup: D not predicted in way 0");
+    fill_set(set, 1, 15);
+    for (int k = 0; k < 4; k++) begin
+      early[k] = line_at(3, k);
+      seq(write_txn(early[k], 0, 1, BURST_INCR, rand_id(), STRB_FULL));
+    end
     drain();
-    u_mem.aw_stall = 1;
+    model.seq_mode = 0;
+
+    // Walk write-backs of set 3 answered
+    steps = u_victim.vm.maint_checked;
     t_go = cycle_count;
+    limit = longint'(SETS) * (128 + memory_latency());
     reg_write(REG_CLEANALL_CTRL, 32'h1);
-    t = write_txn(line_at(set, 20), 0, 1, BURST_INCR, rand_id(), STRB_FULL);
+    foreach (early[k]) begin
+      while (!model.wbq_last_b.exists(
+          early[k]
+      ) || model.wbq_last_b[early[k]] <= t_go) begin
+        @(posedge clk);
+        if (cycle_count - t_go > limit) tb_fail("walk write-backs of set 3 never answered");
+      end
+    end
+
+    // Traffic evicts D ahead of the walk, with AW stalled. Every write-back after it would
+    // queue behind its AW, so no other line may be DIRTY from here on.
+    u_mem.aw_stall = 1;
+    t = read_txn(line_at(set, 16), 0, 1, BURST_INCR, rand_id());
     issue(t);
-    repeat (3000) @(posedge clk);
+    wait_txn(t);
+    if (!(model.wbq_pending.exists(d) && model.wbq_pending[d] > 0)) begin
+      tb_fail("test setup: D was not evicted");
+    end
+    if (u_victim.vm.maint_checked - steps >= int'(set) * WAYS) begin
+      tb_fail("test setup: the walk reached the set of D before its eviction");
+    end
+
+    // Walk ends with D still in the WBQ
+    while (u_victim.vm.maint_checked - steps < int'(SETS * WAYS)) begin
+      @(posedge clk);
+      if (cycle_count - t_go > limit) tb_fail("clean-all walk did not end with AW stalled");
+    end
+    t_walk = cycle_count;
+    repeat (256) @(posedge clk);
+    if (u_victim.vm.maint_checked - steps != int'(SETS * WAYS)) begin
+      tb_fail($sformatf(
+              "%0d maintenance steps, %0d expected with no way reserved",
+              u_victim.vm.maint_checked - steps,
+              SETS * WAYS
+              ));
+    end
     reg_read(REG_CLEANALL_STATUS, status);
-    if (status[1]) tb_fail("clean-all DONE with write-backs stalled on AW");
+    if (status[1] || !status[0]) begin
+      tb_fail($sformatf("clean-all status %08h after the walk, with the AW of D stalled", status));
+    end
+    tb_note($sformatf(
+            "walk ended %0d cycles after GO, still busy %0d cycles later with the AW of D held",
+            t_walk - t_go,
+            cycle_count - t_walk
+            ));
+
+    // DONE only after the B of D, and memory holds every write answered before GO
     u_mem.aw_stall = 0;
+    t_release = cycle_count;
     forever begin
       reg_read(REG_CLEANALL_STATUS, status);
       if (!status[0] && status[1]) break;
-      if (cycle_count - t_go > longint'(SETS) * (128 + memory_latency()) + 4000) begin
+      if (cycle_count - t_release > 256 + 3 * memory_latency()) begin
         tb_fail("clean-all not done after the AW stall ended");
       end
+    end
+    if (!(model.wbq_last_b.exists(d) && model.wbq_last_b[d] > t_release)) begin
+      tb_fail("clean-all DONE before the B of D");
     end
     foreach (model.lines[line]) keys.push_back(line);
     foreach (keys[i]) begin
       model.check_memory_floor(keys[i], t_go, u_mem.peek_data(keys[i]), u_mem.peek_poison(keys[i]));
     end
-    wait_txn(t);
     final_check(1);
   endtask
 
@@ -3887,9 +4058,9 @@ class cml_tb_runner;
   endtask
 
   // Tag errors found by a pass while the set has a fill outstanding, then flips swept across
-  // the cycles of one pass. A flip that lands between the row read and the row write of a pass
-  // can be overwritten unseen, so a swept flip must give at most one event, seen by the pass
-  // or by the probe behind it.
+  // the cycles of one pass. A swept flip that lands between the row read and the row write of
+  // a pass that writes the row is lost. Every other one gives exactly one event, seen by the
+  // pass itself or by the probe behind it.
   task test_tag_error_mid_traffic();
     int unsigned set;
     line_addr_t first_miss;
@@ -3904,9 +4075,21 @@ class cml_tb_runner;
     int way;
     int flipped;
     int candidates[$];
-    int seen[2];
+    int outcome[5];  // lost in a row write, kept, in the issue cycle, before, after the pass
+    int offset;
+    int unsigned passes_base;
     int next_line;
+    int pass_index;
+    int bit_a;
+    int bit_b;
+    int expected;
+    longint flip_cycle;
     bit uncorrectable;
+    bit in_window;
+    bit after_pass;
+    bit writes_row;
+    string pass_kind;
+    string place;
     predictable();
     set = set_at(30);
     for (int k = 0; k < WAYS; k++) begin
@@ -3999,17 +4182,22 @@ class cml_tb_runner;
     end
     u_mem.rd_latency = 40;
     next_line = 16;
-    seen = '{0, 0};
-    for (int round = 0; round < 24; round++) begin
-      uncorrectable = (round % 3 == 2);
+    outcome = '{0, 0, 0, 0, 0};
+    // The last eight rounds are write hits on DIRTY ways at offsets 0 to 7, so that the flip
+    // crosses both ends of the window of a pass that writes the row
+    for (int round = 0; round < 32; round++) begin
+      uncorrectable = round < 24 && round % 3 == 2;
+      offset = (round < 24) ? round % 8 : round - 24;
 
       // Request: hits only under a UE, because a UE seen by a miss would move its victim
       candidates.delete();
       for (int w = 0; w < WAYS; w++) begin
-        if (model.state[set][w] != LINE_INVALID) candidates.push_back(w);
+        if (model.state[set][w] == LINE_DIRTY) candidates.push_back(w);
+        else if (round < 24 && model.state[set][w] != LINE_INVALID) candidates.push_back(w);
       end
+      if (candidates.size() == 0) tb_fail("test setup: no DIRTY way left for a write hit");
       way = candidates[$urandom_range(candidates.size()-1)];
-      case (uncorrectable ? 0 : round % 4)
+      case ((round >= 24) ? 1 : uncorrectable ? 0 : round % 4)
         0: t = read_txn(model.tag_line[set][way], round % 2, 1, BURST_INCR, rand_id());
         1: t = write_txn(model.tag_line[set][way], 0, 0, BURST_INCR, rand_id(), STRB_RANDOM);
         2: t = read_txn(line_at(set, next_line++), 0, 1, BURST_INCR, rand_id());
@@ -4027,42 +4215,108 @@ class cml_tb_runner;
       if (candidates.size() == 0) tb_fail("test setup: no CLEAN way left for a UE");
       flipped = candidates[$urandom_range(candidates.size()-1)];
 
+      if (uncorrectable) begin
+        bit_a = TAG_W + STATE_W;
+        bit_b = TAG_W + STATE_W + 3;
+      end else begin
+        bit_a = TAG_W + STATE_W + round % TAG_CHECK_W;
+        bit_b = -1;
+      end
+
       clear_errors();
+      passes_base = u_victim.vm.passes_seen;
       issue_predicted(t);
       wait_handshake(t);
-      repeat (round % 8) @(posedge clk);
-      if (uncorrectable) flip_tag(set, flipped, TAG_W + STATE_W, TAG_W + STATE_W + 3);
-      else flip_tag(set, flipped, TAG_W + STATE_W + round % TAG_CHECK_W);
+      repeat (offset) @(posedge clk);
+
+      // Flip, with the pass state of the set at that falling edge
+      @(negedge clk);
+      pass_index = pass_on_set(set);
+      in_window  = pass_index >= 0;
+      writes_row = 0;
+      pass_kind  = "";
+      if (in_window) begin
+        if (u_victim.vm.passes[pass_index].pass.line != t.line())
+          tb_fail($sformatf("round %0d: test setup: pass of another line on set %0d", round, set));
+        writes_row = writes_tag_row(t, pass_kind);
+      end
+      flip_cycle = u_victim.vm.cycle;
+      after_pass = !in_window && u_victim.vm.passes_seen != passes_base;
+      flip_tag_now(set, flipped, bit_a, bit_b);
+
+      // The checker takes the flip at this W, so one that outlives the pass is handed over again
+      if (in_window) begin
+        while (pass_on_set(set) >= 0) @(negedge clk);
+        if (!writes_row) victim_tag_flip(set, flipped, bit_a, bit_b);
+        place = $sformatf("in a %s pass that %s the row", pass_kind,
+                          pick(writes_row, "writes", "keeps"));
+        outcome[int'(!writes_row)]++;
+      end else if (after_pass) begin
+        place = "after the pass";
+        outcome[4]++;
+      end else begin
+        @(negedge clk);
+        pass_index = pass_on_set(set);
+        if (pass_index >= 0 && u_victim.vm.passes[pass_index].issue == flip_cycle + 1) begin
+          place = "in the issue cycle of the pass";
+          outcome[2]++;
+        end else begin
+          place = "before the pass";
+          outcome[3]++;
+        end
+      end
+      expected = int'(!(in_window && writes_row));
       wait_txn(t);
       settle();
       seq(read_txn(t.line(), 0, 0, BURST_INCR, rand_id()));
 
       read_counts(ce, ue);
       tb_note($sformatf(
-              "round %0d: %s in way %0d, %0d cycles after the handshake: CE %0d UE %0d",
+              "round %0d: %s in way %0d, %0d cycles after the handshake, %s: CE %0d UE %0d, expected %0d",
               round,
               pick(
                   uncorrectable, "UE", "CE"
               ),
               flipped,
-              round % 8,
+              offset,
+              place,
               ce,
-              ue
+              ue,
+              expected
               ));
-      if ((uncorrectable ? ce : ue) != 0 || (uncorrectable ? ue : ce) > 1) begin
-        tb_fail($sformatf("round %0d: CE %0d UE %0d for one flip", round, ce, ue));
+      if ((uncorrectable ? ce : ue) != 0 || (uncorrectable ? ue : ce) != expected) begin
+        tb_fail($sformatf(
+                "round %0d: %s %s: CE %0d UE %0d, expected %0d %s",
+                round,
+                pick(
+                    uncorrectable, "tag UE", "tag CE"
+                ),
+                place,
+                ce,
+                ue,
+                expected,
+                pick(
+                    uncorrectable, "UE", "CE"
+                )
+                ));
       end
-      if (uncorrectable && ue == 1) begin
-        expect_error(ERR_TAG_UE, set_line(set), flipped, 0, "swept tag UE");
-        model.state[set][flipped] = LINE_INVALID;
-        seen[1]++;
+      if (expected == 1) begin
+        expect_error(uncorrectable ? ERR_TAG_UE : ERR_TAG_CE, set_line(set), flipped, 0, $sformatf(
+                     "swept tag %s, round %0d", pick(uncorrectable, "UE", "CE"), round));
+      end else begin
+        reg_expect(REG_ERR_INFO, 32'h0, $sformatf(
+                   "swept tag CE lost in a row write, round %0d", round));
       end
-      if (!uncorrectable && ce == 1) begin
-        expect_error(ERR_TAG_CE, set_line(set), flipped, 0, "swept tag CE");
-        seen[0]++;
-      end
+      if (uncorrectable) model.state[set][flipped] = LINE_INVALID;
     end
-    tb_note($sformatf("swept flips seen: %0d of 16 CE, %0d of 8 UE", seen[0], seen[1]));
+    tb_note($sformatf(
+            "swept flips: %0d lost in a row write, %0d in a pass that keeps the row, %0d in the issue cycle, %0d before the pass, %0d after the pass",
+            outcome[0],
+            outcome[1],
+            outcome[2],
+            outcome[3],
+            outcome[4]
+            ));
     final_check(1);
   endtask
 
@@ -4082,24 +4336,27 @@ class cml_tb_runner;
   int unsigned wuser_beats = 0;
   int unsigned fill_error_beats = 0;
   int unsigned slverr_beats = 0;
+  int unsigned wb_error_responses = 0;
+  int unsigned traffic_b_error_pct = 0;  // write-back B errors while traffic runs
   int unsigned episode_sets = 6;
   int unsigned episode_lines = 24;
   int episodes_run[EPISODE_KINDS];
   int window_outcome[3];  // row written, row kept, flip after the pass
 
-  // UE sources seen at the ports: W beats with WUSER, fill beats with an error or RUSER, and
-  // SLVERR beats on the slave R channel.
+  // UE sources seen at the ports: W beats with WUSER, fill beats with an error or RUSER,
+  // write-back B errors and SLVERR beats on the slave R channel.
   task watch_error_beats();
     forever begin
       @(posedge clk);
       if (m_wvalid && m_wready && m_wuser != '0) wuser_beats++;
       if (m_rvalid && m_rready && (m_rresp != RESP_OKAY || m_ruser != '0)) fill_error_beats++;
+      if (m_bvalid && m_bready && m_bresp != RESP_OKAY) wb_error_responses++;
       if (s_rvalid && s_rready && s_rresp == RESP_SLVERR) slverr_beats++;
     end
   endtask
 
   function int unsigned port_ue_beats();
-    return wuser_beats + fill_error_beats + slverr_beats;
+    return wuser_beats + fill_error_beats + wb_error_responses + slverr_beats;
   endfunction
 
   function int pass_on_set(input int unsigned set);
@@ -4141,14 +4398,18 @@ class cml_tb_runner;
     end
   endtask
 
+  // Write-back B errors stop with the traffic, because a B error and a W beat error of one
+  // write-back can meet in one cycle, where only one of them is counted.
   task pause_traffic();
     traffic_pause = 1;
+    u_mem.b_error_pct = 0;
     drain();
   endtask
 
   task resume_traffic();
     traffic_pause = 0;
     fenced_set = -1;
+    u_mem.b_error_pct = traffic_b_error_pct;
   endtask
 
   task wait_flips_taken(input int unsigned set, input int unsigned way);
@@ -4466,6 +4727,7 @@ class cml_tb_runner;
 
     // Clean and invalidate. A CLEAN line leaves no copy of the error, so the model forgets it.
     setway(set, way, 1);
+    reg_expect(REG_SETWAY_STATUS, 32'h0, {what, ", set/way status"});
     drain();
     if (uncorrectable && !dirty)
       model.drop_line(line, u_mem.peek_data(line), u_mem.peek_poison(line));
@@ -4547,6 +4809,7 @@ class cml_tb_runner;
     u_mem.aw_stall = 0;
     u_mem.w_stall  = 0;
     setway_wait(set, way);
+    reg_expect(REG_SETWAY_STATUS, 32'h0, {what, ", set/way status"});
     drain();
     expect_delta(ce0, ue0, uncorrectable ? 0 : 1 + int'(forward),
                  int'(uncorrectable && forward) + int'(port_ue_beats() - port0), what);
@@ -4570,11 +4833,368 @@ class cml_tb_runner;
     fenced_set = -1;
   endtask
 
+  // WRITE-BACK ERROR WINDOWS
+  // Each window starts and ends on a drained slice, so every B error answered inside it is
+  // one ERR_WB_RESP event of that window. The footprint holds no poison and no DIRTY line
+  // is left from the first phase, so no other UE source can report in a window.
+  localparam int WB_PLAIN = 0;
+  localparam int WB_SETWAY = 1;
+  localparam int WB_SETWAY_HELD = 2;  // a traffic write-back recorded by the operation
+  localparam int WB_CLEAN_ALL = 3;
+  localparam int WB_KINDS = 4;
+
+  bit wb_window_open = 0;
+  bit wb_irq_enabled = 0;
+  bit wb_error_seen = 0;
+  int unsigned wb_irq_early = 0;
+  int wb_windows_run[WB_KINDS];
+  int wb_fail_expected = 0;
+  int wb_errors_total = 0;
+
+  // o_irq stays low in a window until the first B error handshake, and low throughout
+  // while UE is not enabled.
+  task watch_wb_irq();
+    forever begin
+      @(negedge clk);
+      if (wb_window_open && (!wb_irq_enabled || !wb_error_seen) && irq !== 1'b0) wb_irq_early++;
+      if (m_bvalid && m_bready && m_bresp != RESP_OKAY) wb_error_seen = 1;
+    end
+  endtask
+
+  function bit line_requested(input line_addr_t line);
+    foreach (u_axi.ar_queue[i]) if (u_axi.ar_queue[i].line() == line) return 1;
+    foreach (u_axi.rd_out[i]) if (u_axi.rd_out[i].line() == line) return 1;
+    foreach (u_axi.wr_out[i]) if (u_axi.wr_out[i].line() == line) return 1;
+    return u_axi.ar_cur != null && u_axi.ar_cur.line() == line;
+  endfunction
+
+  // A write-back in flight that will be answered with an error, other than the held one
+  function bit error_b_pending(input line_addr_t held_line, input bit have_held);
+    if (u_mem.b_cur != null && u_mem.b_cur.bresp != RESP_OKAY) return 1;
+    foreach (u_mem.b_list[i]) begin
+      if (u_mem.b_list[i].bresp != RESP_OKAY && !(have_held && u_mem.b_list[i].line == held_line))
+        return 1;
+    end
+    foreach (u_mem.aw_list[i]) if (u_mem.bresp_error.exists(u_mem.aw_list[i].line)) return 1;
+    return 0;
+  endfunction
+
+  // Other write-backs answer OKAY from here until the operation ends. The margin keeps an
+  // entry freed by an earlier B error out of the operation's record.
+  task quiet_b_errors(input line_addr_t held_line, input bit have_held);
+    longint start;
+    u_mem.b_error_pct = 0;
+    start = cycle_count;
+    while (error_b_pending(
+        held_line, have_held
+    )) begin
+      @(posedge clk);
+      if (cycle_count - start > 20000) tb_fail("write-back B errors still pending");
+    end
+    repeat (16) @(posedge clk);
+  endtask
+
+  // A traffic write-back waiting for its B, whose line is neither cached nor requested. Its
+  // set is fenced in the same step, so no second write-back of the line can queue behind the
+  // held B.
+  function int held_candidate();
+    int found[$];
+    foreach (u_mem.b_list[i]) begin
+      if (u_victim.vm.find_hit(u_mem.b_list[i].line) >= 0) continue;
+      if (u_victim.vm.mshr_way.exists(u_mem.b_list[i].line)) continue;
+      if (line_requested(u_mem.b_list[i].line)) continue;
+      found.push_back(i);
+    end
+    return (found.size() > 0) ? found[$urandom_range(found.size()-1)] : -1;
+  endfunction
+
+  // Set/way operation under traffic on a fenced set. FAIL is expected when the step's own
+  // write-back is answered with an error, or in the held variant, where the B of an older
+  // traffic write-back is kept back until the step has passed W, so its entry is recorded.
+  task wb_setway(input bit held_variant, output bit used_held, output bit expect_fail,
+                 output string what);
+    cml_wb_rec held;
+    line_addr_t held_line;
+    line_addr_t line;
+    longint start;
+    int index;
+    int set;
+    int way;
+    int ways[$];
+    int steps_base;
+    bit invalidate;
+    bit dirty;
+    bit own_error;
+    logic [31:0] status;
+
+    // Held write-back, taken with its set fenced in one step
+    used_held = 0;
+    held = null;
+    held_line = '0;
+    if (held_variant) begin
+      start = cycle_count;
+      while (held == null && cycle_count - start < 400) begin
+        @(negedge clk);
+        index = held_candidate();
+        if (index >= 0) begin
+          held = u_mem.b_list[index];
+          held_line = held.line;
+          held.bresp = ($urandom_range(1) == 1) ? RESP_SLVERR : RESP_DECERR;
+          u_mem.b_hold[held_line] = 1;
+          fenced_set = int'(line_set(held_line));
+          used_held = 1;
+        end
+      end
+    end
+    set = used_held ? int'(line_set(held_line)) : int'(set_at($urandom_range(episode_sets - 1)));
+    fence_set(set);
+
+    // Step on a DIRTY way where there is one
+    ways.delete();
+    for (int w = 0; w < WAYS; w++) if (u_victim.vm.state[set][w] == LINE_DIRTY) ways.push_back(w);
+    way = (ways.size() > 0) ? ways[$urandom_range(ways.size()-1)] : $urandom_range(WAYS - 1);
+    dirty = u_victim.vm.state[set][way] == LINE_DIRTY;
+    line = u_victim.vm.tag_line[set][way];
+    invalidate = $urandom_range(1) == 1;
+    start = cycle_count;
+    while (dirty && u_mem.write_in_flight(
+        line
+    )) begin
+      @(posedge clk);
+      if (cycle_count - start > 20000)
+        tb_fail($sformatf("write-back of line %010h never ended", line));
+    end
+    own_error = dirty && $urandom_range(2) != 0;
+    if (own_error) u_mem.bresp_error[line] = ($urandom_range(1) == 1) ? RESP_SLVERR : RESP_DECERR;
+    quiet_b_errors(held_line, used_held);
+
+    // Operation
+    steps_base = u_victim.vm.maint_checked;
+    setway_start(set, way, invalidate);
+    if (used_held) begin
+      start = cycle_count;
+      while (u_victim.vm.maint_checked == steps_base) begin
+        @(posedge clk);
+        if (cycle_count - start > 20000) tb_fail("set/way step never reached W");
+      end
+      repeat (8) @(posedge clk);
+      u_mem.b_hold.delete(held_line);
+    end
+    start = cycle_count;
+    forever begin
+      reg_read(REG_SETWAY_STATUS, status);
+      if (!status[0]) break;
+      if (cycle_count - start > 256 + 3 * memory_latency() + completion_bound()) begin
+        tb_fail($sformatf("set/way operation on set %0d way %0d still busy under traffic", set, way
+                ));
+      end
+    end
+    expect_fail = own_error || used_held;
+    what = $sformatf(
+        "set/way %s of set %0d way %0d (%s%s%s)",
+        pick(
+            invalidate, "clean and invalidate", "clean"
+        ),
+        set,
+        way,
+        pick(
+            dirty, "DIRTY", "not DIRTY"
+        ),
+        pick(
+            own_error, ", own write-back answered with an error", ""
+        ),
+        pick(
+            used_held, $sformatf(", held B error of line %010h", held_line), ""
+        )
+    );
+    if (status != {30'd0, expect_fail, 1'b0}) begin
+      tb_fail($sformatf("%s: SETWAY_STATUS %08h, expected FAIL %0d", what, status, expect_fail));
+    end
+    u_mem.bresp_error.delete(line);
+    fenced_set = -1;
+    u_mem.b_error_pct = traffic_b_error_pct;
+  endtask
+
+  // Clean-all under traffic. The only write-back that can be answered with an error is that of
+  // a DIRTY line in a fenced set, which the walk itself writes back.
+  task wb_clean_all(output bit expect_fail, output string what);
+    line_addr_t line;
+    int set;
+    int ways[$];
+    set = int'(set_at($urandom_range(episode_sets - 1)));
+    fence_set(set);
+    ways.delete();
+    for (int w = 0; w < WAYS; w++) if (u_victim.vm.state[set][w] == LINE_DIRTY) ways.push_back(w);
+    expect_fail = 0;
+    line = '0;
+    if (ways.size() > 0 && $urandom_range(2) != 0) begin
+      line = u_victim.vm.tag_line[set][ways[$urandom_range(ways.size()-1)]];
+      if (!u_mem.write_in_flight(line)) begin
+        u_mem.bresp_error[line] = ($urandom_range(1) == 1) ? RESP_SLVERR : RESP_DECERR;
+        expect_fail = 1;
+      end
+    end
+    quiet_b_errors(line, 0);
+    what = pick(
+        expect_fail,
+        $sformatf(
+            "clean-all with DIRTY line %010h answered with an error", line
+        ),
+        "clean-all with no error expected"
+    );
+    clean_all(expect_fail);
+    u_mem.bresp_error.delete(line);
+    fenced_set = -1;
+    u_mem.b_error_pct = traffic_b_error_pct;
+  endtask
+
+  task wb_error_window(input int index, input int kind);
+    logic [31:0] irq_status;
+    int log_base;
+    int port0;
+    int errors;
+    int ce;
+    int ue;
+    bit expect_fail;
+    bit used_held;
+    string what;
+
+    // Quiet start
+    clear_errors();
+    wb_irq_enabled = $urandom_range(1) == 1;
+    reg_write(REG_IRQ_ENABLE, wb_irq_enabled ? 32'h2 : 32'h0);
+    repeat (2) @(posedge clk);
+    log_base = u_mem.b_error_log.size();
+    port0 = wuser_beats + fill_error_beats;
+    wb_error_seen = 0;
+    wb_irq_early = 0;
+    wb_window_open = 1;
+    traffic_b_error_pct = $urandom_range(10, 40);
+    resume_traffic();
+
+    // Traffic, with an operation in the middle
+    repeat ($urandom_range(200, 600)) @(posedge clk);
+    expect_fail = 0;
+    used_held = 0;
+    what = "traffic only";
+    case (kind)
+      WB_SETWAY: wb_setway(0, used_held, expect_fail, what);
+      WB_SETWAY_HELD: wb_setway(1, used_held, expect_fail, what);
+      WB_CLEAN_ALL: wb_clean_all(expect_fail, what);
+      default: ;
+    endcase
+    repeat ($urandom_range(200, 600)) @(posedge clk);
+    pause_traffic();
+    wb_window_open = 0;
+
+    // Every B error is one event, logged first by line with way 0
+    errors = u_mem.b_error_log.size() - log_base;
+    what = $sformatf(
+        "write-back error window %0d, %s, UE interrupt %s, %0d B errors",
+        index,
+        what,
+        pick(
+            wb_irq_enabled, "enabled", "disabled"
+        ),
+        errors
+    );
+    tb_note(what);
+    // SLVERR on a supported read would fail the scoreboard, because the footprint holds no
+    // poison, and an unsupported read makes no event.
+    if (int'(wuser_beats + fill_error_beats) != port0) begin
+      tb_fail($sformatf(
+              "%s: test setup: %0d W or fill beats with an error",
+              what,
+              int'(wuser_beats + fill_error_beats) - port0
+              ));
+    end
+    read_counts(ce, ue);
+    if (ce != 0 || ue != errors) begin
+      tb_fail($sformatf("%s: ERR_COUNT CE %0d UE %0d, expected CE 0 UE %0d", what, ce, ue, errors));
+    end
+    if (errors > 0) begin
+      expect_error(ERR_WB_RESP, u_mem.b_error_log[log_base].line, 0, int'(errors > 1), what);
+    end else begin
+      reg_expect(REG_ERR_INFO, 32'h0, {what, ", ERR_INFO"});
+    end
+    irq_status = {
+      28'd0, kind == WB_SETWAY || kind == WB_SETWAY_HELD, kind == WB_CLEAN_ALL, errors > 0, 1'b0
+    };
+    reg_expect(REG_IRQ_STATUS, irq_status, {what, ", IRQ_STATUS"});
+    if (irq !== (wb_irq_enabled && errors > 0)) begin
+      tb_fail($sformatf("%s: o_irq %b at the end of the window", what, irq));
+    end
+    if (wb_irq_early != 0) begin
+      tb_fail($sformatf(
+              "%s: o_irq high in %0d cycles %s",
+              what,
+              wb_irq_early,
+              pick(
+                  wb_irq_enabled, "before the first B error", "with UE disabled"
+              )
+              ));
+    end
+    wb_windows_run[(kind==WB_SETWAY_HELD&&!used_held)?WB_SETWAY : kind]++;
+    wb_fail_expected += int'(expect_fail);
+    wb_errors_total += errors;
+  endtask
+
+  task wb_error_windows();
+    traffic_t cfg;
+    int kinds[$];
+    pause_traffic();
+
+    // No DIRTY line left, and a fresh footprint with no poison
+    clean_all();
+    drain();
+    tag_high = tag_high ^ (64'd1 << (TAG_W - 13));
+
+    cfg.requests = 1000000;
+    cfg.write_pct = 50;
+    cfg.unsupported_pct = 2;
+    cfg.outstanding = 20;
+    cfg.sets = episode_sets;
+    cfg.lines_per_set = episode_lines;
+    cfg.id_pool = 8;
+    for (int k = 0; k < WB_KINDS; k++) begin
+      kinds.push_back(k);
+      kinds.push_back(k);
+      wb_windows_run[k] = 0;
+    end
+    kinds.shuffle();
+    fork
+      watch_wb_irq();
+    join_none
+    fork
+      random_traffic(cfg);
+      begin
+        foreach (kinds[i]) wb_error_window(i, kinds[i]);
+        traffic_stop = 1;
+      end
+    join
+    traffic_stop = 0;
+    traffic_b_error_pct = 0;
+    resume_traffic();
+    reg_write(REG_IRQ_ENABLE, 32'h0);
+    clear_errors();
+    tb_note($sformatf(
+            "write-back error windows: %0d plain, %0d set/way, %0d set/way with a held traffic B, %0d clean-all; %0d B errors, %0d operations with FAIL expected",
+            wb_windows_run[WB_PLAIN],
+            wb_windows_run[WB_SETWAY],
+            wb_windows_run[WB_SETWAY_HELD],
+            wb_windows_run[WB_CLEAN_ALL],
+            wb_errors_total,
+            wb_fail_expected
+            ));
+  endtask
+
   task test_random_errors();
     traffic_t cfg;
     int kinds[$];
     int next;
     random_knobs(0);
+    traffic_b_error_pct = $urandom_range(5, 20);
+    u_mem.b_error_pct   = traffic_b_error_pct;
     for (int i = 0; i < 10; i++) begin
       u_mem.inject_poison(line_at(set_at($urandom_range(5)), $urandom_range(23)),
                           line_poison_t'($urandom()));
@@ -4615,6 +5235,8 @@ class cml_tb_runner;
         end
       end
     join
+    traffic_b_error_pct = 0;
+    u_mem.b_error_pct   = 0;
     tb_note($sformatf("%0d of %0d episodes ran under traffic", next, kinds.size()));
     drain();
     while (next < kinds.size()) error_episode(kinds[next++]);
@@ -4631,6 +5253,8 @@ class cml_tb_runner;
             episodes_run[EPISODE_WBQ_CE],
             episodes_run[EPISODE_WBQ_UE]
             ));
+    tb_note($sformatf("%0d write-back B errors under the mixed traffic", u_mem.b_error_log.size()));
+    wb_error_windows();
     final_check(1);
   endtask
 
@@ -4649,6 +5273,7 @@ class cml_tb_runner;
       "wbq_pin_b_race": test_wbq_pin_b_race();
       "id_wait_buffer_full": test_id_wait_buffer_full();
       "miss_stream_bandwidth": test_miss_stream_bandwidth();
+      "miss_stream_bandwidth_ids": test_miss_stream_bandwidth_ids();
       "eviction_heavy": test_eviction_heavy();
       "random_mix": test_random_mix(0);
       "random_backpressure": test_random_mix(1);
