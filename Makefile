@@ -5,6 +5,14 @@ BUILD ?= build
 JOBS ?= $(shell nproc)
 BUILDS := rtl/cml_llc.f rtl/cml_llc_layout.f
 
+# C++ COMPILER CACHE
+# Every Verilator build compiles the same runtime library, so ccache is used where it is
+# installed. The cache lives in the build folder and goes with make clean.
+ifneq ($(shell command -v ccache),)
+export OBJCACHE := ccache
+export CCACHE_DIR := $(abspath $(BUILD))/ccache
+endif
+
 .PHONY: all lint test elab coverage formal mutants bank_full model synth pnr netlist clean
 
 all: lint test elab
@@ -38,8 +46,9 @@ elab:
 
 # MUTANTS
 # Each row of the mutant table is applied to its own copy of rtl/ and run against its test.
+# A baseline reuses the binary of make test when no source changed since that build.
 mutants:
-	python3 scripts/mutants_run.py --jobs $(JOBS) --build $(BUILD)/mutants
+	python3 scripts/mutants_run.py --jobs $(JOBS) --build $(BUILD)/mutants --reuse $(BUILD)/test
 
 # FORMAL PROOFS
 # Every task of every dv/formal/*.sby, run in parallel, each within its own time limit.

@@ -1,7 +1,6 @@
 #!/usr/bin/env python3
 import argparse
 import collections
-import concurrent.futures
 import glob
 import os
 import re
@@ -234,34 +233,14 @@ def run_suite(options, failures):
     os.makedirs(os.path.join(options.build, "logs"))
     os.makedirs(data_dir)
 
-    # Each testbench is built once, two compile jobs per build
-    start = time.monotonic()
-    keys = sorted({test.key for test in tests})
-    binaries = {}
-    with concurrent.futures.ThreadPoolExecutor(max(1, options.jobs // 2)) as pool:
-        futures = {key: pool.submit(build, key, options.build) for key in keys}
-        for key, future in futures.items():
-            binaries[key] = future.result()
-            status = "ok" if binaries[key][0] else binaries[key][1]
-            print(f"build {' '.join(key)}: {status} [{time.monotonic() - start:.0f} s]")
-
-    runnable = []
+    written = {}
     for number, test in enumerate(tests):
-        binary, reason = binaries[test.key]
-        if binary is None:
-            test.reason = reason
-            continue
-        data = os.path.join(data_dir, f"{number:03d}.dat")
-        test.extra = test.extra + [f"+verilator+coverage+file+{data}"]
-        runnable.append((test, binary, data))
-    with concurrent.futures.ThreadPoolExecutor(max(1, options.jobs)) as pool:
-        for future in [pool.submit(runner.run, test, binary, options.build, options.timeout)
-                       for test, binary, _ in runnable]:
-            future.result()
+        written[id(test)] = os.path.join(data_dir, f"{number:03d}.dat")
+        test.extra = test.extra + [f"+verilator+coverage+file+{written[id(test)]}"]
+    runner.build_and_run(tests, build, options.build, options.jobs, options.timeout)
 
     # A failed test leaves no trusted data, so its points are not merged.
     data_files = []
-    written = {id(test): data for test, _, data in runnable}
     for test in tests:
         data = written.get(id(test))
         if test.passed and data and os.path.isfile(data):

@@ -68,9 +68,45 @@ def make_copy(root, row):
     return note
 
 
-def build_and_run(root, test, timeout):
-    """Build the test's testbench from the copy under root and run it."""
+def earlier_build(folder, key):
+    """Binary of the unmutated RTL left by run_tests.py in folder, if it is still current."""
+    build_dir = os.path.join(folder, "_".join(key))
+    binary = os.path.join(build_dir, "sim")
+    log = os.path.join(build_dir, "build.log")
+    command, _ = run_tests.build_command(key, build_dir)
+    try:
+        with open(log, encoding="utf-8") as handle:
+            if handle.readline().rstrip("\n") != " ".join(command):
+                return None
+        built = os.path.getmtime(binary)
+        sources = []
+        for name in os.listdir(build_dir):
+            if name.endswith("__verFiles.dat"):
+                with open(os.path.join(build_dir, name), encoding="utf-8") as handle:
+                    sources += [line.rsplit('"', 2)[-2] for line in handle if line.startswith("S ")]
+    except (OSError, IndexError):
+        return None
+
+    # Any source newer than the binary, or gone, means the build is stale
+    sources = [path for path in sources if not os.path.isabs(path)]
+    if not sources:
+        return None
+    for path in sources:
+        if not os.path.isfile(path) or os.path.getmtime(path) >= built:
+            return None
+    return binary
+
+
+def build_and_run(root, test, timeout, binary=None):
+    """Build the test's testbench from the copy under root, unless a binary is given, and run it."""
     key = test.key
+    os.makedirs(os.path.join(root, "logs"), exist_ok=True)
+    if binary is not None:
+        run_tests.run(test, binary, root, timeout)
+        if test.passed:
+            return "survived", "test passed", 0.0, test.seconds
+        return "no-kill", test.reason, 0.0, test.seconds
+
     build_dir = os.path.abspath(os.path.join(root, "obj"))
     command, needed = run_tests.build_command(key, build_dir)
     command = ["1" if word == "2" and command[index - 1] == "-j" else word
@@ -79,7 +115,6 @@ def build_and_run(root, test, timeout):
     if missing:
         return "no-kill", f"missing {', '.join(missing)}", 0.0, 0.0
     os.makedirs(build_dir, exist_ok=True)
-    os.makedirs(os.path.join(root, "logs"), exist_ok=True)
     start = time.monotonic()
     with open(os.path.join(root, "build.log"), "w", encoding="utf-8") as handle:
         result = subprocess.run(command, cwd=root, stdout=handle, stderr=subprocess.STDOUT,
@@ -118,6 +153,8 @@ def main():
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--timeout", type=int, default=600, help="wall-clock seconds per run")
     parser.add_argument("--only", default="", help="comma-separated row ids")
+    parser.add_argument("--reuse", default="",
+                        help="build folder of run_tests.py to take baseline binaries from")
     options = parser.parse_args()
 
     if not os.path.isfile(options.table) or not os.path.isfile(options.list):
@@ -143,6 +180,12 @@ def main():
     def run_copy(name, row):
         test = fresh(tests[row["test"]])
         root = os.path.join(options.build, name)
+        binary = None
+        if options.reuse and not row.get("new"):
+            binary = earlier_build(options.reuse, test.key)
+        if binary is not None:
+            shutil.rmtree(root, ignore_errors=True)
+            return build_and_run(root, test, options.timeout, binary)
         try:
             note = make_copy(root, row if row.get("new") else None)
         except ValueError as error:
@@ -155,7 +198,9 @@ def main():
         baseline = {label: pool.submit(run_copy, "base_" + label.replace(" ", "_"),
                                        {"test": label})
                     for label in sorted({row["test"] for row in rows})}
-        results = {row["id"]: pool.submit(run_copy, row["id"], row) for row in rows}
+        # Top-level builds take the longest, so they start first
+        ordered = sorted(rows, key=lambda row: not row["test"].startswith("top "))
+        results = {row["id"]: pool.submit(run_copy, row["id"], row) for row in ordered}
 
         # REPORT
         broken = []

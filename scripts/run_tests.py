@@ -1,11 +1,13 @@
 #!/usr/bin/env python3
 import argparse
+import collections
 import concurrent.futures
 import os
 import re
 import shutil
 import subprocess
 import sys
+import threading
 import time
 
 # Test line kinds with a top-level testbench: file list and top module
@@ -15,9 +17,11 @@ BENCHES = {
     "bank-full": ("dv/bank/cml_bank_tb.f", "cml_bank_tb"),
 }
 
+# The model code is compiled with -O1 instead of the default -Os. That takes about a third
+# less compile time, and the top-level tests ran as fast.
 VERILATOR_FLAGS = [
     "--binary", "--timing", "--assert", "--x-initial", "unique", "--x-assign", "unique",
-    "-Wno-fatal", "-j", "2",
+    "-Wno-fatal", "-j", "2", "-MAKEFLAGS", "OPT_FAST=-O1",
 ]
 RUN_FLAGS = ["+verilator+rand+reset+2"]
 
@@ -112,6 +116,8 @@ def build(key, root):
         return None, f"missing {', '.join(missing)}"
     log = os.path.join(build_dir, "build.log")
     with open(log, "w", encoding="utf-8") as handle:
+        handle.write(" ".join(command) + "\n")
+        handle.flush()
         result = subprocess.run(command, stdout=handle, stderr=subprocess.STDOUT, check=False)
     binary = os.path.join(build_dir, "sim")
     if result.returncode != 0 or not os.path.isfile(binary):
@@ -151,6 +157,80 @@ def run(test, binary, root, timeout):
         test.passed = True
 
 
+# SCHEDULING
+class Slots:
+    """CPU slots shared by builds and tests. Each starts in the order it was queued, and a
+    waiting build goes ahead of every test."""
+
+    def __init__(self, count):
+        self.free = count
+        self.waiting = {"build": collections.deque(), "test": collections.deque()}
+        self.condition = threading.Condition()
+
+    def queue(self, kind):
+        ticket = object()
+        with self.condition:
+            self.waiting[kind].append(ticket)
+        return ticket
+
+    def acquire(self, kind, ticket, count):
+        with self.condition:
+            while (self.free < count or self.waiting[kind][0] is not ticket
+                   or (kind == "test" and self.waiting["build"])):
+                self.condition.wait()
+            self.waiting[kind].popleft()
+            self.free -= count
+            self.condition.notify_all()
+
+    def release(self, count):
+        with self.condition:
+            self.free += count
+            self.condition.notify_all()
+
+
+def build_and_run(tests, build_one, root, jobs, timeout):
+    """Builds each testbench once and starts its tests as soon as that build is done."""
+    start = time.monotonic()
+    slots = Slots(max(2, jobs))
+    binaries = {}
+    by_key = {}
+    for test in tests:
+        by_key.setdefault(test.key, []).append(test)
+
+    def run_one(test, binary, ticket):
+        slots.acquire("test", ticket, 1)
+        try:
+            run(test, binary, root, timeout)
+        except Exception as error:
+            test.passed, test.reason = False, f"runner error: {error}"
+        finally:
+            slots.release(1)
+
+    # Each build runs two compile jobs, so it holds two slots
+    def build_then_run(key, ticket, pool):
+        slots.acquire("build", ticket, 2)
+        try:
+            binaries[key] = build_one(key, root)
+        finally:
+            slots.release(2)
+        binary, reason = binaries[key]
+        print(f"build {' '.join(key)}: {'ok' if binary else reason} "
+              f"[{time.monotonic() - start:.0f} s]", flush=True)
+        for test in by_key[key]:
+            if binary is None:
+                test.reason = reason
+            else:
+                pool.submit(run_one, test, binary, slots.queue("test"))
+
+    # Builds and tests wait on the slots, so the pool itself needs a thread for every one
+    with concurrent.futures.ThreadPoolExecutor(1 + len(by_key) + len(tests)) as pool:
+        builds = [pool.submit(build_then_run, key, slots.queue("build"), pool)
+                  for key in sorted(by_key)]
+        for future in builds:
+            future.result()
+    return binaries
+
+
 def main():
     parser = argparse.ArgumentParser(description="Build and run the tests of dv/tests.list.")
     parser.add_argument("--list", default="dv/tests.list")
@@ -177,27 +257,7 @@ def main():
     known = known_issues(options.readme)
     os.makedirs(os.path.join(options.build, "logs"), exist_ok=True)
 
-    # Each testbench is built once, two compile jobs per build
-    keys = sorted({test.key for test in tests})
-    binaries = {}
-    build_workers = max(1, options.jobs // 2)
-    with concurrent.futures.ThreadPoolExecutor(build_workers) as pool:
-        futures = {key: pool.submit(build, key, options.build) for key in keys}
-        for key, future in futures.items():
-            binaries[key] = future.result()
-            print(f"build {' '.join(key)}: {'ok' if binaries[key][0] else binaries[key][1]}")
-
-    runnable = []
-    for test in tests:
-        binary, reason = binaries[test.key]
-        if binary is None:
-            test.reason = reason
-        else:
-            runnable.append((test, binary))
-    with concurrent.futures.ThreadPoolExecutor(max(1, options.jobs)) as pool:
-        for future in [pool.submit(run, test, binary, options.build, options.timeout)
-                       for test, binary in runnable]:
-            future.result()
+    build_and_run(tests, build, options.build, options.jobs, options.timeout)
 
     # REPORT
     counted = {"pass": 0, "fail": len(parse_errors)}
