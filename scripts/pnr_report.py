@@ -8,6 +8,16 @@ CORNERS = ("WC", "BC")
 CHECKS = ("setup", "hold")
 COUNTS = ("cells", "macros", "unrouted")
 AREAS = ("cell_area", "macro_area")
+STAGES = (
+    ("synth", "1_*", "1_synth"),
+    ("floorplan", "2_*", "2_4_floorplan_pdn"),
+    ("place", "3_*", "3_5_place_dp"),
+    ("cts", "4_*", "4_1_cts"),
+    ("grt", "5_1_*", "5_1_grt"),
+    ("route", "5_2_*", "5_2_route"),
+    ("finish", "[56]_[3-9]*", "6_report"),
+)
+IO_LATENCY = re.compile(r"(io_latency\w*) sinks (\d+) early (\S+) late (\S+)\s*$")
 
 
 def stage_logs(work, unit):
@@ -49,6 +59,42 @@ def read_router_drc(path, problems):
     return int(counts[-1])
 
 
+def read_io_latency(path, tag, problems):
+    """Early and late source latency of the IO clocks, from the line with this tag."""
+    if not path.is_file():
+        problems.append(f"no CTS log {path}")
+        return None
+    lines = [line for line in path.read_text(errors="replace").splitlines()
+             if line.startswith(f"{tag} sinks")]
+    if not lines:
+        problems.append(f"no {tag} line in {path}")
+        return None
+    match = IO_LATENCY.match(lines[-1])
+    try:
+        sinks, early, late = int(match[2]), float(match[3]), float(match[4])
+    except (TypeError, ValueError):
+        problems.append(f"unparsed value in '{lines[-1].strip()}'")
+        return None
+    if sinks == 0 or not 0 <= early <= late:
+        problems.append(f"implausible io latency in '{lines[-1].strip()}'")
+    return early, late
+
+
+def read_stage(folder, signoff):
+    """Last stage that finished, and the one after it if its log was started."""
+    reached = "none"
+    started = ""
+    for name, pattern, log in STAGES:
+        if (folder / f"{log}.log").is_file():
+            reached = name
+            started = ""
+        elif any(folder.glob(f"{pattern}.log")):
+            started = name
+    if reached == "finish" and {"WC setup", "BC hold"} <= signoff.keys():
+        reached = "signoff"
+    return f"{reached}, {started}*" if started else reached
+
+
 def read_runtime(folder, problems):
     """Wall time summed over the stage logs and the largest peak memory."""
     seconds = 0.0
@@ -87,6 +133,12 @@ def main():
         figures = read_signoff(folder / "7_signoff.log", problems)
         drc = read_router_drc(folder / "5_2_route.log", problems)
         seconds, peak_kb = read_runtime(folder, problems)
+        latency = read_io_latency(folder / "4_1_cts.log", "io_latency", problems)
+        final_latency = None
+        if (folder / "7_signoff.log").is_file():
+            final_latency = read_io_latency(folder / "7_signoff.log", "io_latency_signoff",
+                                            problems)
+        stage = read_stage(folder, figures)
 
         # CRITERIA
         for corner in CORNERS:
@@ -103,25 +155,33 @@ def main():
         if unrouted is not None and unrouted != 0:
             problems.append(f"{unrouted:.0f} unrouted nets")
 
-        rows.append((unit, figures, drc, seconds, peak_kb))
+        rows.append((unit, stage, figures, drc, latency, final_latency, seconds, peak_kb))
         for problem in problems:
             print(f"FAIL {unit}: {problem}")
         failed = failed or bool(problems)
 
     # SIZE AND RUN TIME
     print()
-    print(f"{'unit':<13} {'cells':>7} {'cell um2':>9} {'macros':>6} {'macro um2':>10} "
-          f"{'DRC':>4} {'unrouted':>8} {'minutes':>7} {'peak GB':>7}")
-    for unit, figures, drc, seconds, peak_kb in rows:
+    print(f"{'unit':<13} {'stage':<18} {'cells':>7} {'cell um2':>9} {'macros':>6} "
+          f"{'macro um2':>10} {'DRC':>4} {'unrouted':>8} {'io early':>8} {'io late':>8} "
+          f"{'final early':>11} {'final late':>10} "
+          f"{'minutes':>7} {'peak GB':>7}")
+    for unit, stage, figures, drc, latency, final_latency, seconds, peak_kb in rows:
         def show(key, width, digits):
             if key not in figures:
                 return f"{'-':>{width}}"
             return f"{figures[key]:{width}.{digits}f}"
-        print(f"{unit:<13} {show('cells', 7, 0)} {show('cell_area', 9, 1)} "
+        early, late = (f"{value:8.1f}" for value in latency) if latency else ("-", "-")
+        final_early, final_late = ((f"{value:.1f}" for value in final_latency)
+                                   if final_latency else ("-", "-"))
+        print(f"{unit:<13} {stage:<18} {show('cells', 7, 0)} {show('cell_area', 9, 1)} "
               f"{show('macros', 6, 0)} {show('macro_area', 10, 1)} "
               f"{drc if drc is not None else '-':>4} {show('unrouted', 8, 0)} "
+              f"{early:>8} {late:>8} {final_early:>11} {final_late:>10} "
               f"{seconds / 60:7.1f} {peak_kb / 1048576:7.1f}")
-
+    print("io early and io late are the IO clock source latencies in ps after CTS, and final")
+    print("early and final late those measured again on the routed tree for the sign-off timing.")
+    print("A stage marked * was started and has not finished.")
     print("pnr FAIL" if failed else "pnr PASS")
     return 1 if failed else 0
 

@@ -3,6 +3,12 @@ load_design 6_final.odb 6_final.sdc
 set_propagated_clock [all_clocks]
 read_spef $::env(RESULTS_DIR)/6_final.spef
 
+# IO CLOCKS ON THE ROUTED TREE
+# The IO clocks carry the unit's own clock insertion delay. It is measured again here,
+# because the routed tree with extracted parasitics is faster than the estimate after CTS.
+source [file join [file dirname [info script]] .. syn io_clocks.tcl]
+cml_set_io_latency io_latency_signoff
+
 # SLACK PER CORNER
 foreach corner $::env(CORNERS) {
   foreach {check min_max} {setup max hold min} {

@@ -80,4 +80,7 @@ ifneq ($(CML_UNIT),)
   export CML_IO_CLOCKS          = 1
   export SKIP_CTS_REPAIR_TIMING = 1
   export POST_CTS_TCL           = $(CML_ROOT)/syn/io_latency.tcl
+  # Hold repair leaves 20 ps, because the routed tree with extracted parasitics
+  # comes out faster than the placement estimate that repair works from.
+  export HOLD_SLACK_MARGIN      = 20
 endif
