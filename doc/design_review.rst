@@ -19,11 +19,8 @@ in the interface specification when the search was built.
 The last column names the test or make target that checks the row. Tests are named as in the
 test list, and each is described in the test plan. A row is closed only when its test passes.
 
-The tests of DR4, DR10, DR12 and DR13 run the failing case and print its figure, but they
-have no pass limit yet, so these rows are measured and not closed.
-
-The DR6 rule is proved in ``make formal``, but its directed test is not known to reach the
-failing case.
+The tests of DR4, DR10 and DR13 fail when their figure is outside the limit that the test
+plan gives. DR13 stays open, because its test fails.
 
 .. list-table::
    :header-rows: 1
@@ -64,7 +61,7 @@ failing case.
        runs at one read per four cycles.
      - medium
      - For a hit the hold ends at T1, because its data op is in pass order from then on.
-     - ``same_id_hit_stream`` (R busy measured, no pass limit)
+     - ``same_id_hit_stream`` (R busy at least 90%)
    * - DR5
      - A WRAP read from beat 1 followed by an INCR read wants bank 0 twice in one cycle.
      - low
@@ -76,10 +73,8 @@ failing case.
      - high
      - At the end of the walk the occupied WBQ entries are recorded, and done waits for all
        of their B responses.
-     - ``cml_csr_maint`` proof in ``make formal`` (four WBQ entries, four-step walk).
-       ``clean_all_aw_stall`` and ``random_maintenance`` run clean-all with AW stalls, but
-       neither is known to reach the end of a walk while such an entry waits with its AW
-       stalled.
+     - ``clean_all_aw_stall`` (the walk ends while the line's AW is stalled, and done waits
+       for its B), ``random_maintenance``, ``cml_csr_maint`` proof in ``make formal``
    * - DR7
      - An uncorrectable word is written back with its strobe low, memory keeps stale data,
        and a later miss returns it with OKAY.
@@ -108,7 +103,7 @@ failing case.
      - high
      - A four-entry ID wait buffer takes ID-held reads off the queue head and keeps per-ID
        order.
-     - ``random_id_miss_mix`` (issue rate measured, no pass limit),
+     - ``random_id_miss_mix`` (issue rate above the failing case's 0.23),
        ``id_wait_buffer_full``, ``cml_req_in_tb``
    * - DR11
      - Tracker, hash and eight search lanes were estimated at 9 to 10% of standard-cell area,
@@ -126,16 +121,17 @@ failing case.
      - WBQ data split into two beat banks. The data array banks were rechecked: misses at the
        12.8 GB/s share fill them exactly, and a DIRTY miss comes at most once per four-cycle
        beat.
-     - ``eviction_heavy`` (write-back throughput measured, no pass limit, forwards not
-       counted)
+     - ``eviction_heavy`` (forwards counted, at least one required; write-back throughput
+       measured with no limit, because none is stated)
    * - DR13
      - An MSHR lives about 73 cycles, so 32 trackers carry only 11.2 GB/s at 150 ns of memory
        latency.
      - medium
      - The AR leaves at W, and only the fill beat write waits for the victim op. The figure is
        stated against the 150 ns total miss latency.
-     - ``miss_stream_bandwidth`` (fill bandwidth measured with random IDs, no pass limit).
-       In ``make test`` it stays below 12.8 GB/s.
+     - ``miss_stream_bandwidth_ids`` (distinct IDs, at least 32 bytes a cycle) fails at
+       24.26 bytes a cycle in ``make test`` and is listed as a known issue.
+       ``miss_stream_bandwidth`` measures 23.3 bytes a cycle with random IDs.
    * - DR14
      - T1 ran SECDED, then the lane hash, the 256:1 select and the key compare after the
        macro read, about 2.3 to 2.7 ns.

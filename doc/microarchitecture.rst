@@ -451,9 +451,10 @@ for the memory latency plus about 8 cycles (I to W, two beats, encode and bank w
 completion). With the AR sent at W, the 32 trackers carry 12.8 GB/s when the memory part of
 the miss latency is about 130 ns, which is the specification's 150 ns miss latency.
 
-No run has shown this budget yet. ``miss_stream_bandwidth`` in ``make test`` uses random IDs,
-measures less than 12.8 GB/s and has no pass limit. The shortfall is listed with the known
-issues.
+No run has shown this budget yet. ``miss_stream_bandwidth_ids`` in ``make test`` streams
+misses with distinct IDs and fails at 24.26 bytes a cycle against 32, and a one-off sweep of
+the memory latency outside any make target moved the figure only from 23.1 to 24.3 bytes a
+cycle, so the trackers are not what limits it. The shortfall is listed with the known issues.
 
 Data banks: the two banks give one line op per cycle. A clean read miss costs a fill and a
 replayed read, two line ops, so misses at 12.8 GB/s (one line per two cycles) fill the banks.
