@@ -87,10 +87,10 @@ The test command is `make lint test elab`. CI runs it through `bash .ci/run`, an
 | `make lint` | Verilator `-Wall` and slang `-Werror` on both builds. Any warning fails. Waivers sit in `rtl/lint.vlt`, each with its reason. |
 | `make test` | Builds every testbench in `dv/tests.list` once and runs its tests in parallel. |
 | `make elab` | Yosys reads each build with the RAM tiles as black boxes and fails on an undriven net, a latch, a logic loop or a multiply driven net. |
-| `make coverage` | Runs the tests with Verilator line and branch coverage and fails below 90% of the RTL's points (exclusions with reasons in `dv/coverage/exclusions.txt`) or on an unhit cover point of the test plan. |
+| `make coverage` | Runs the tests with Verilator line and branch coverage and fails below 90% of the RTL's points (exclusions with reasons in `dv/coverage/exclusions.txt`) or on an unhit cover point of the test plan. The `bank-full` line is left out, because the same test runs on the 256 KiB build, and each `top full` line runs on the 256 KiB build unless that build already runs it with the same seed. |
 | `make mutants` | Applies each row of `dv/mutants/table.tsv` (deliberate test bugs) to a copy of `rtl/` and runs the test named in its row. Fails on a survivor that has no written waiver. |
 | `make formal` | Runs every task of every `dv/formal/*.sby` in parallel, each within 300 s, and fails on anything but a proof or a reached cover. |
-| `make bank_full` | The bank-parallelism test on the 2 MiB build (over 15 minutes with every victim checked, not part of CI). |
+| `make bank_full` | The bank-parallelism test on the 2 MiB build with every victim checked, within a limit of 3,600 s (about 26 minutes on a shared machine, not part of CI). |
 | `make bank_rates` | The bank figure at several peer write rates and at the highest rate with no full controller queue (about seven minutes on 3 jobs, not part of CI). |
 | `make synth` | OpenROAD flow synthesis of the 2 MiB build, slow-corner timing before placement, and the area share of the tracker, hash and search logic. |
 | `make pnr` | OpenROAD flow layout of the 256 KiB build, unit by unit, at both corners, and a check of every unit's routing, DRC and slack (not part of CI). |
@@ -112,22 +112,23 @@ placement, at the slow corner, with no wire load.
 | first read-hit beat after the AR handshake, idle | at most 14 cycles | 11 cycles (both builds) | `make test` (`rd_hit_latency`) |
 | R-channel busy, all-hit random reads, no backpressure | at least 90% | 99.6% | `make test` (`rd_hit_stream_busy`) |
 | distinct banks holding writes when a controller queue starts a drain, search on against off, 16 requesters, write-heavy, footprint four times the slice, 40 peer write-backs per peer every 10,000 cycles | at least 20% more | 36.24 against 29.89, +21.2% (the top-level `search_bank_spread`: 36.24 against 29.75, +21.8%) | `make test` (`bank_spread`) |
-| same, 2 MiB build | at least 20% more | not re-measured: with every victim checked the run took longer than the runner's 900 s limit, which is now 3,600 s. The last figure, before the victim checks and the third area attempt, was 36.24 against 29.89, +21.2% | `make bank_full` |
-| hit rate, search on against off (reads and partial writes) | within 1 point | 25.04% against 24.92% (256 KiB) | `make test`, `make bank_full` |
-| tracker, hash and search logic, share of standard-cell area excluding macros, 2 MiB build | at most 4% | 4.05% (761.2 of 18,786.6 um2: cml_blp 294.8, cml_repl_search 245.2, four lane hashes 49.7 each, set hash 22.7) | `make synth` |
+| same, 2 MiB build | at least 20% more | 36.33 against 29.89, +21.5% | `make bank_full` |
+| hit rate, search on against off (reads and partial writes) | within 1 point | 25.04% against 24.92% (256 KiB), 25.07% against 24.98% (2 MiB) | `make test`, `make bank_full` |
+| tracker, hash and search logic, share of standard-cell area excluding macros, 2 MiB build | at most 4% | 4.05% (761.4 of 18,786.6 um2: cml_blp 294.8, cml_repl_search 245.2, four lane hashes 49.7 each, set hash 22.7) | `make synth` |
 | worst setup slack at 400 MHz, 2 MiB build | at least 0 | +522 ps, no failing path | `make synth` |
 | layout of the 256 KiB build, unit by unit, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack | see the layout table | `make pnr` |
 | synthesized 256 KiB netlist in Icarus from X | passes, control outputs known after reset | passes: 1,193 cycles after reset, 122 R beats and 26 B responses checked, 15 write-backs; every valid and ready output, `o_hint_valid`, `o_irq` and `o_pready` known from the first reset edge | `make netlist` |
 | formal proofs | proved, or bounded with the depth stated | 20 of 20 tasks pass: every property proved unbounded except those of `cml_req_in`, bounded at depth 12; 125 s on 8 jobs | `make formal` |
 | line and branch coverage of the RTL, cover points of the test plan | at least 90%, every point | 100% of lines and branches with the written exclusions, 36 of 36 cover points | `make coverage` |
 | mutants | every row killed, at most two waived | 30 rows: 29 killed, 0 survived, 1 waived (M08) | `make mutants` |
-| victims checked against the reference model | every victim | 485 to 922 per random top-level run, 139,253 in `bank_spread`, with 98,151 hint banks | `make test` |
-| fill bandwidth, read misses with random IDs, memory latency 52 cycles | none stated | 23.3 bytes a cycle (9.3 GB/s) | `make test` (`miss_stream_bandwidth`) |
+| victims checked against the reference model | every victim | 485 to 922 per random top-level run, 139,253 in `bank_spread` with 98,151 hint banks, and 1,112,339 in the 2 MiB `bank_spread` with 785,057 hint banks | `make test`, `make bank_full` |
+| fill bandwidth, read misses with distinct IDs, memory latency 52 cycles (175 ns idle miss) | 12.8 GB/s, the specification's sizing of the 32 trackers | 24.26 bytes a cycle (9.71 GB/s), missed | `make test` (`miss_stream_bandwidth_ids`) |
+| fill bandwidth, read misses with random IDs, memory latency 52 cycles | no limit | 23.3 bytes a cycle (9.3 GB/s) | `make test` (`miss_stream_bandwidth`) |
 | write-back throughput, eviction-heavy traffic | none stated | 5.5 GB/s | `make test` (`eviction_heavy`) |
 | CI, `bash .ci/run` on a clean clone, 8 cores | at most 30 minutes | 46 min 21 s, exit 0, 127 tests passed, on a machine shared with a layout run (load average up to 14); not measured unloaded | `.ci/run` |
 
-The bank figure depends on the write rate of the fifteen peer slices, which the requirements
-do not give (the test plan says why the target run uses 40). `make bank_rates` measures it at
+The bank figure depends on the write rate of the fifteen peer slices, which the specification
+does not give (the test plan says why the target run uses 40). `make bank_rates` measures it at
 other rates on the 256 KiB build, with search on and off, each with the slice's own
 write-back rate in the same run. The last row is the highest peer rate at which no controller
 queue was ever full, found by the fixed search of the test plan.
@@ -175,20 +176,24 @@ not laid out to the end (see the layout table and the known issues).
 ## Known issues
 
 Missed targets, open items and weaknesses found by tests, models, reviews of the code or
-reasoning. None of them is a known data corruption or hang.
+reasoning. The tag error row is a loss of data that is detected and reported, as SECDED allows.
+None of the rows is a hang.
 
 | test or item | reason |
 |---|---|
-| area share of the tracker, hash and search logic | Missed after three attempts. The best figure is 4.05% in `make synth` against the 4% target (breakdown in the results table). The attempts gave 6.00%, 4.17% and 4.05%. The third predecoded the tracker's set sources and moved its reset onto the clear lines. A two-level tracker look-up came out larger, because the flow restructures each module with ABC after the `-noabc` mapping. The 256-bit tracker in `cml_blp` alone is 1.6%. Two synthesis runs of unchanged RTL differed by up to 30 um2 in other units, so the share can move by a few hundredths between runs. |
-| bank figure against the peer write rate | The +20% target is met at 40 write-backs per peer every 10,000 cycles, the rate of the target run, and missed from about 50 upward: +19.9% at 50, +15.1% at 100, +9.8% at 200, +6.8% at 320 (about the 33% write time of the reference document) and +4.2% at 691 (`make bank_rates`, and single runs at 50 and 320). The gain comes from the slice's own share of each queue, which shrinks as the peers write more. |
+| area share of the tracker, hash and search logic | Missed after three attempts. The best figure is 4.05% in `make synth` against the 4% target (breakdown in the results table). The attempts gave 6.00%, 4.17% and 4.05%. The third predecoded the tracker's set sources and moved its reset onto the clear lines. A two-level tracker look-up came out larger, because the flow restructures each module with ABC after the `-noabc` mapping. The 256-bit tracker in `cml_blp` alone is 1.6%. Two `make synth` runs of unchanged RTL, compared once by hand, differed by up to 30 um2 in other units, so the share can move by a few hundredths between runs. The hash-mask registers sit in `cml_csr` and are not counted in the share. |
+| bank figure against the peer write rate | The +20% target is met at 40 write-backs per peer every 10,000 cycles, the rate of the target run, and missed from about 50 upward: +19.9% at 50, +15.1% at 100, +9.8% at 200, +6.8% at 320 (about the 33% write time in Bank-Aware Replacement Decisions (BARD), section 1) and +4.2% at 691. The figures at 0, 40, 100, 200 and 691 are from `make bank_rates`, and those at 50 and 320 from one-off runs of `bank_spread` with `+peer_rate` set by hand, which are not part of a make target. The gain comes from the slice's own share of each queue, which shrinks as the peers write more. |
 | layout | `make pnr` does not pass. Three units pass at both corners. `cml_wbq` and `cml_data` stop in clock tree synthesis on hold: the SDC's minimum input delay (50 ps) is taken at the port, while every flop and macro inside a unit sits 250 ps to 1 ns down its clock tree, so each input path needs the whole insertion delay in hold buffers, and the resizer runs out of buffers at -78.6 ps (`cml_wbq`) and -639.9 ps (`cml_data`, whose tree over 32 macros is about 1 ns deep). A trial of `cml_wbq` with the port delays on a virtual clock that carries 250 ps of source latency left no hold violation after global routing and +610.3 ps of setup slack, but was not routed to the end, and that SDC change is not committed because the latency would differ per unit. `cml_req_in` and `cml_mshr` were not routed to the end in the time available: detailed routing took up to 10 GB and 161 minutes per unit here. |
-| fill bandwidth below 12.8 GB/s | `miss_stream_bandwidth` reaches 9.3 GB/s with random IDs, where same-ID reads wait for each other as the ordering rules require. No target is stated for it. |
+| `miss_stream_bandwidth_ids` | Fails. The specification sizes the 32 trackers for the slice's 12.8 GB/s (32 bytes a cycle) over about 150 ns of miss latency. With distinct IDs and 130 ns of memory latency the fill bandwidth is 24.26 bytes a cycle (9.71 GB/s), and 23.31 (9.3 GB/s) with random IDs in `miss_stream_bandwidth` (`make test`). A one-off sweep of the memory latency from 0 to 52 cycles, outside any make target, moved it only from 23.1 to 24.3, so the trackers are not the limit. 32 bytes a cycle is also the ceiling of the slave R channel, so the figure needs an R beat in every cycle. The data banks take a fill write and a replayed read per clean miss, plus the fence op of each allocation, which may be the limit. That was not confirmed. |
 | bounded front-end proof | The proof of `cml_req_in` (B order per ID, and the issue-stage and FIFO rules inside it) is bounded at 12 cycles after reset, because its k-induction did not finish in 300 s. The write data buffer is a black box in that proof, so W data is checked by simulation only. The other proofs are unbounded. |
 | WBQ data in the proofs | The WBQ proof cuts out its beat banks and decoder, so the data sent on W and its error flags are checked by simulation only. |
 | mutant M08 | Waived in the table. It changes the reset value of `search_r`, which is only read in lane cycles, and every lane cycle follows a load since reset. That assumption is now the assertion `a_search_loaded`, run in every simulation. eqy (sby strategy, depth 8) did not prove it: with `search_r` matched its partition is not equivalent, and with it unmatched the partition of `o_move` is not equivalent, because a partition sees the load input as free. M15, waived before, is now killed by the WBQ's invariant that a free entry holds no pin. On M15, eqy proved 525 of 768 partitions in 25 minutes without deciding the rest. |
-| swept tag flips in tag_error_mid_traffic | The sweep of tag flips over the cycles of one pass accepts at most one event per flip. `random_errors` checks the same window exactly, by the rule of the interface specification on which passes write the tag row. |
-| write-back error responses in random traffic | `random_errors` injects fill errors and array errors, but no write-back B errors, which only `wb_bresp_error` and the maintenance tests cover. |
 | CI time | The one run of `.ci/run` on a clean clone took 46 min 21 s (lint, test and elab about 10 min, coverage 14 min, mutants 21 min, formal 2 min) while a layout run used six cores, against the 30-minute aim. It was not repeated on an idle machine, so whether CI stays within 30 minutes is not known. |
+| tag uncorrectable error in a DIRTY way | The line's data is lost, because its address is unknown beyond its set, so it cannot be written back. The loss is reported only through the error log (`ERR_TAG_UE`) and the UE interrupt. A later read of the address returns older data with OKAY, as the interface specification states. |
+| tracker age timeout | The timeout is a round-robin sweep that clears one bit every `INTERVAL` cycles. A bit is cleared at the latest 256 x `INTERVAL` cycles after its last set, and it can be cleared as soon as the cycle after it. There is no age per bit. |
+| limit of random_id_miss_mix | The test fails at or below 0.23 reads a cycle, the design review's figure for the failing case. No figure is stated for the fixed design, so a smaller loss of throughput would pass. |
+| recording point of a held write-back B | `random_errors` takes a maintenance step to record the write-backs still waiting for B at the step's W, with 8 cycles of margin. The interface specification says only that they are recorded when the step has completed. |
+| bank gain and write time | The controller model picks the cheapest queued write. With 30 or more banks in a queue it always finds another bank group, so the mean write cost is 2.00 cycles with the search on and off, on both builds (`make test`, `make bank_full`). The wider bank spread therefore does not show up as write time in this model. |
 | fill beats share one input buffer | A fill beat that waits for its victim op holds RREADY low for every ID. The wait is bounded because victim ops never wait for fills. |
 | read-modify-write | A partial write hit holds later ops of its set and way until its write is done, so a stream of partial-write hits runs at two thirds of the pass rate. |
 | tag error reporting | One tag error event is logged per pass, so a row with two bad entries is under-counted. |
