@@ -93,7 +93,7 @@ The test command is `make lint test elab`. CI runs it through `bash .ci/run`, an
 | `make bank_full` | The bank-parallelism test on the 2 MiB build with every victim checked, within a limit of 3,600 s (about 26 minutes on a shared machine, not part of CI). |
 | `make bank_rates` | The bank figure at several peer write rates and at the highest rate with no full controller queue (about seven minutes on 3 jobs, not part of CI). |
 | `make synth` | OpenROAD flow synthesis of the 2 MiB build, slow-corner timing before placement, and the area share of the tracker, hash and search logic. |
-| `make pnr` | OpenROAD flow layout of the 256 KiB build, unit by unit, at both corners, and a check of every unit's routing, DRC and slack (not part of CI). |
+| `make pnr` | OpenROAD flow layout of the 256 KiB build, unit by unit, at both corners, and a check of every unit's routing, DRC and slack (not part of CI). `PNR_JOBS` units run at once and `PNR_ROUTES` of them in detailed route (default one each), with `NUM_CORES` threads per unit. |
 | `make netlist` | Synthesizes the 256 KiB build and runs one directed test on the netlist in Icarus from X (about ten minutes, not part of CI). |
 | `make model` | The Murphi protocol models (not part of CI). |
 | `make clean` | Removes `build/`. |
@@ -118,14 +118,14 @@ placement, at the slow corner, with no wire load.
 | worst setup slack at 400 MHz, 2 MiB build | at least 0 | +522 ps, no failing path | `make synth` |
 | layout of the 256 KiB build, unit by unit, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack | see the layout table | `make pnr` |
 | synthesized 256 KiB netlist in Icarus from X | passes, control outputs known after reset | passes: 1,193 cycles after reset, 122 R beats and 26 B responses checked, 15 write-backs; every valid and ready output, `o_hint_valid`, `o_irq` and `o_pready` known from the first reset edge | `make netlist` |
-| formal proofs | proved, or bounded with the depth stated | 20 of 20 tasks pass: every property proved unbounded except those of `cml_req_in`, bounded at depth 12; 125 s on 8 jobs | `make formal` |
+| formal proofs | proved, or bounded with the depth stated | 20 of 20 tasks pass: every property proved unbounded except those of `cml_req_in`, bounded at depth 12; 138 s on 8 jobs in the CI run below | `make formal` |
 | line and branch coverage of the RTL, cover points of the test plan | at least 90%, every point | 100% of lines and branches with the written exclusions, 36 of 36 cover points | `make coverage` |
 | mutants | every row killed, at most two waived | 30 rows: 29 killed, 0 survived, 1 waived (M08) | `make mutants` |
 | victims checked against the reference model | every victim | 485 to 922 per random top-level run, 139,253 in `bank_spread` with 98,151 hint banks, and 1,112,339 in the 2 MiB `bank_spread` with 785,057 hint banks | `make test`, `make bank_full` |
 | fill bandwidth, read misses with distinct IDs, memory latency 52 cycles (175 ns idle miss) | 12.8 GB/s, the specification's sizing of the 32 trackers | 24.26 bytes a cycle (9.71 GB/s), missed | `make test` (`miss_stream_bandwidth_ids`) |
 | fill bandwidth, read misses with random IDs, memory latency 52 cycles | no limit | 23.3 bytes a cycle (9.3 GB/s) | `make test` (`miss_stream_bandwidth`) |
 | write-back throughput, eviction-heavy traffic | none stated | 5.5 GB/s | `make test` (`eviction_heavy`) |
-| CI, `bash .ci/run` on a clean clone, 8 cores | at most 30 minutes | 46 min 21 s, exit 0, 127 tests passed, on a machine shared with a layout run (load average up to 14); not measured unloaded | `.ci/run` |
+| CI, `bash .ci/run` on a clean clone with an empty HOME, 8 cores | at most 30 minutes | 44 min 59 s, exit 0, 127 passed and 1 known issue; coverage 1,078 s, mutants 539 s, formal 138 s. The machine was shared with six layout runs (load average 20 to 24), so this is not an idle figure | `.ci/run` |
 
 The bank figure depends on the write rate of the fifteen peer slices, which the specification
 does not give (the test plan says why the target run uses 40). `make bank_rates` measures it at
@@ -143,35 +143,62 @@ queue was ever full, found by the fixed search of the test plan.
 
 ### Layout
 
-The 256 KiB build synthesizes to about 134,000 cells, more than the 40,000 at which the
-requirements allow a layout by units, and more than one layout run here can hold in memory.
-`make pnr` therefore lays out each of the seven units that `cml_llc` instantiates as its own
-design: `cml_req_in`, `cml_tag_pipe`, `cml_mshr`, `cml_data`, `cml_wbq`, `cml_csr` and
-`cml_blp`. Every run reads `syn/config.mk` with `CML_SIZE=layout` and `CML_UNIT` naming the
-unit, the same source list and define, and `syn/constraints.sdc`, whose input and output delays
-apply to the unit's ports. A path between two units is timed in two halves, each within its own
-side's budget, and the wiring between units and the top-level clock tree are not laid out.
+The 256 KiB build synthesizes to 133,802 cells in `make netlist`, more than the 40,000 cells
+past which the specification allows a layout unit by unit. `make pnr` therefore lays out each
+of the seven units that `cml_llc` instantiates as its own design: `cml_req_in`,
+`cml_tag_pipe`, `cml_mshr`, `cml_data`, `cml_wbq`, `cml_csr` and `cml_blp`. Every run reads
+`syn/config.mk` with `CML_SIZE=layout` and `CML_UNIT` naming the unit, the same source list
+and define, and `syn/constraints.sdc`. A path between two units is timed in two halves, each
+within its own side's budget, and the wiring between units and the top-level clock tree are
+not laid out.
 
-| unit | cells | WC setup | WC hold | BC setup | BC hold | router DRC | unrouted nets | result |
-|---|---|---|---|---|---|---|---|---|
-| `cml_tag_pipe` | 20,764 and 4 macros | +75.0 ps | +30.0 ps | +1,032.4 ps | +30.0 ps | 0 | 0 | passes |
-| `cml_csr` | 4,053 | +798.5 ps | +18.9 ps | +1,150.1 ps | +22.9 ps | 0 | 0 | passes |
-| `cml_blp` | 2,518 | +1,342.3 ps | +24.4 ps | +1,459.8 ps | +39.1 ps | 0 | 0 | passes |
-| `cml_req_in` | about 35,000 | +279.8 ps after global route | | | | | | detailed route not finished |
-| `cml_mshr` | about 31,600 | +486.7 ps after placement | | | | | | placed and through clock tree synthesis, not routed |
-| `cml_wbq` | about 10,600 | | -78.6 ps left by hold repair | | | | | stopped in clock tree synthesis |
-| `cml_data` | about 7,100 and 32 macros | | -639.9 ps left by hold repair | | | | | stopped in clock tree synthesis |
+The port delays stand for flops of the neighbouring units. In a unit run they are timed against
+two virtual IO clocks whose source latency is the unit's own clock insertion delay, the median
+clock arrival over its register and macro clock pins. It is measured after clock tree synthesis
+for the repair (`syn/io_latency.tcl`) and again on the routed tree for the sign-off timing.
+This assumes a top-level tree that delivers the clock to each unit so that its flops line up
+with those of its neighbours, which is a task for the integration and is not done here. One
+latency cannot follow each corner, so early edges take the best corner's value and late edges
+the worst corner's. That leaves every port check pessimistic by the corner spread of the
+insertion delay, about 60 to 80 ps on the small units and 310 ps on `cml_data`.
 
-The worst setup path of `cml_tag_pipe` runs from `x_step_r` to `o_victim` of the replacement
-unit. The tag RAM enable, the worst path before placement, is not critical after routing.
+We ran `make pnr` twice. The first run timed the ports against `core_clock` at the port, with
+no insertion delay. There `cml_tag_pipe`, `cml_csr` and `cml_blp` passed at both corners, and
+`cml_wbq` and `cml_data` stopped in clock tree synthesis on input hold (-78.6 and -639.9 ps
+left). The table gives the second run, with the IO clocks above, seven units at once on a
+machine shared with CI and simulations (load average 20 to 24). `cml_csr` ran with the
+committed configuration. The other units started before the 20 ps hold repair margin and the
+sign-off latency measurement were added, and were stopped where the table says, for memory or
+time.
+
+| unit | stage reached | cells | WC setup | WC hold | BC setup | BC hold | router DRC | unrouted nets | result |
+|---|---|---|---|---|---|---|---|---|---|
+| `cml_csr` | signed off | 5,274 | +715.6 ps | +23.1 ps | +1,096.4 ps | +18.1 ps | 0 | 0 | passes |
+| `cml_blp` | signed off, without the hold margin | 3,189 | +1,145.9 ps | +47.8 ps | +1,370.1 ps | -4.1 ps | 0 | 0 | fails BC hold on `o_tracker` outputs; with the margin, global-route repair stopped at the resizer's buffer limit with -1.6 ps left |
+| `cml_wbq` | detailed route, not finished | | +559.4 ps | +27.5 ps | +1,007.0 ps | -0.1 ps | | | figures after global route |
+| `cml_tag_pipe` | global route; detailed route stopped for memory | | +2.2 ps | +89.9 ps | +881.9 ps | -0.1 ps | | | figures after global route |
+| `cml_mshr` | global route | | +348.2 ps | +53.3 ps | +900.3 ps | -0.6 ps | | | figures after global route |
+| `cml_req_in` | clock tree synthesis; global route not finished | | +284.1 ps | 0.0 ps | +836.0 ps | -0.1 ps | | | figures after clock tree synthesis |
+| `cml_data` | clock tree synthesis; global route stopped for memory | | | | | -11.3 ps left by hold repair | | | figures after clock tree synthesis |
+
+The figures before sign-off come from OpenSTA on the stage's database with the IO latencies
+measured after clock tree synthesis. A hold slack of -0.1 to -0.6 ps after global route is what
+the incremental reroute leaves after repair, which the 20 ps margin is there to absorb. The
+worst setup path of `cml_tag_pipe` runs from the hash-mask input to the way-modify register of
+the replacement unit, because the input launches at the worst corner's insertion delay measured
+after clock tree synthesis while the routed tree is faster.
 
 ## Release state
 
-This is not release 1.0. The formal proofs, the thirty mutants, the victim checks, the netlist
-test and a first `make pnr` have run, but `make pnr` does not pass: four of the seven units are
-not laid out to the end (see the layout table and the known issues).
-
-
+This is not release 1.0, because the specification asks a release to pass `make pnr`, and
+after two runs it does not (see the layout table). The other parts of a release are in place.
+Every feature of the specification is implemented, the proofs, the thirty mutants, the victim
+checks and the netlist test pass, and no hang is known. The known loss of data is the detected
+one of a tag uncorrectable error in a DIRTY way, which SECDED cannot correct and which is
+reported through the error log and the interrupt. Besides the layout, three targets are missed
+and listed in the known issues with their best figures: the area share (4.05% against 4%), the
+fill bandwidth with distinct IDs (9.71 GB/s against 12.8 GB/s), and the bank gain above about
+50 write-backs per peer. The CI time was measured only on a loaded machine.
 
 ## Known issues
 
@@ -183,17 +210,18 @@ None of the rows is a hang.
 |---|---|
 | area share of the tracker, hash and search logic | Missed after three attempts. The best figure is 4.05% in `make synth` against the 4% target (breakdown in the results table). The attempts gave 6.00%, 4.17% and 4.05%. The third predecoded the tracker's set sources and moved its reset onto the clear lines. A two-level tracker look-up came out larger, because the flow restructures each module with ABC after the `-noabc` mapping. The 256-bit tracker in `cml_blp` alone is 1.6%. Two `make synth` runs of unchanged RTL, compared once by hand, differed by up to 30 um2 in other units, so the share can move by a few hundredths between runs. The hash-mask registers sit in `cml_csr` and are not counted in the share. |
 | bank figure against the peer write rate | The +20% target is met at 40 write-backs per peer every 10,000 cycles, the rate of the target run, and missed from about 50 upward: +19.9% at 50, +15.1% at 100, +9.8% at 200, +6.8% at 320 (about the 33% write time in Bank-Aware Replacement Decisions (BARD), section 1) and +4.2% at 691. The figures at 0, 40, 100, 200 and 691 are from `make bank_rates`, and those at 50 and 320 from one-off runs of `bank_spread` with `+peer_rate` set by hand, which are not part of a make target. The gain comes from the slice's own share of each queue, which shrinks as the peers write more. |
-| layout | `make pnr` does not pass. Three units pass at both corners. `cml_wbq` and `cml_data` stop in clock tree synthesis on hold: the SDC's minimum input delay (50 ps) is taken at the port, while every flop and macro inside a unit sits 250 ps to 1 ns down its clock tree, so each input path needs the whole insertion delay in hold buffers, and the resizer runs out of buffers at -78.6 ps (`cml_wbq`) and -639.9 ps (`cml_data`, whose tree over 32 macros is about 1 ns deep). A trial of `cml_wbq` with the port delays on a virtual clock that carries 250 ps of source latency left no hold violation after global routing and +610.3 ps of setup slack, but was not routed to the end, and that SDC change is not committed because the latency would differ per unit. `cml_req_in` and `cml_mshr` were not routed to the end in the time available: detailed routing took up to 10 GB and 161 minutes per unit here. |
+| layout | `make pnr` does not pass after two runs. The best figures per unit are in the layout table; only `cml_csr` passes with the committed configuration. The main cause is the single IO clock latency per unit: with the best corner's insertion delay on early edges and the worst corner's on late edges, every port check carries the corner spread, and the hold buffers this takes on output paths reach the resizer's buffer limit on `cml_blp` (256 tracker outputs) once a 20 ps margin is asked. Port delays referenced to a clock pin inside the unit (`-reference_pin`), which follow each corner, would remove that spread. They were not tried. `cml_data`'s tree is about 1 ns deep at the worst corner. One-off trials on its placed database, outside `make pnr`, found that the pin placer puts `i_clk` in a die corner (475 ps of wire to the tree root), and that the pin held to the middle of the bottom edge, buffers every 80 um, macros clustered in pairs and a second hold-only repair give a median insertion of 648 ps (WC) and 436 ps (BC) and +20.1 ps of hold at both corners after clock tree synthesis. These settings are not in `syn/config.mk` and were not run through routing. At the load of this run the large units did not reach the end of detailed route, which took 161 minutes and 10 GB for `cml_tag_pipe` in the first run. |
 | `miss_stream_bandwidth_ids` | Fails. The specification sizes the 32 trackers for the slice's 12.8 GB/s (32 bytes a cycle) over about 150 ns of miss latency. With distinct IDs and 130 ns of memory latency the fill bandwidth is 24.26 bytes a cycle (9.71 GB/s), and 23.31 (9.3 GB/s) with random IDs in `miss_stream_bandwidth` (`make test`). A one-off sweep of the memory latency from 0 to 52 cycles, outside any make target, moved it only from 23.1 to 24.3, so the trackers are not the limit. 32 bytes a cycle is also the ceiling of the slave R channel, so the figure needs an R beat in every cycle. The data banks take a fill write and a replayed read per clean miss, plus the fence op of each allocation, which may be the limit. That was not confirmed. |
 | bounded front-end proof | The proof of `cml_req_in` (B order per ID, and the issue-stage and FIFO rules inside it) is bounded at 12 cycles after reset, because its k-induction did not finish in 300 s. The write data buffer is a black box in that proof, so W data is checked by simulation only. The other proofs are unbounded. |
 | WBQ data in the proofs | The WBQ proof cuts out its beat banks and decoder, so the data sent on W and its error flags are checked by simulation only. |
 | mutant M08 | Waived in the table. It changes the reset value of `search_r`, which is only read in lane cycles, and every lane cycle follows a load since reset. That assumption is now the assertion `a_search_loaded`, run in every simulation. eqy (sby strategy, depth 8) did not prove it: with `search_r` matched its partition is not equivalent, and with it unmatched the partition of `o_move` is not equivalent, because a partition sees the load input as free. M15, waived before, is now killed by the WBQ's invariant that a free entry holds no pin. On M15, eqy proved 525 of 768 partitions in 25 minutes without deciding the rest. |
-| CI time | The one run of `.ci/run` on a clean clone took 46 min 21 s (lint, test and elab about 10 min, coverage 14 min, mutants 21 min, formal 2 min) while a layout run used six cores, against the 30-minute aim. It was not repeated on an idle machine, so whether CI stays within 30 minutes is not known. |
+| CI time | `.ci/run` took 44 min 59 s on a clean clone while six layout runs shared the machine (load average 20 to 24), against the 30-minute aim. Tests now start as soon as their own testbench is built, models compile at `-O1`, ccache serves repeated compiles within a run, and mutant baselines reuse the test binaries, which took the mutants from 1,236 s to 539 s. The previous landing's CI took 2,181 s. It was not measured on an idle machine after these changes, so whether it stays within 30 minutes is not known. |
 | tag uncorrectable error in a DIRTY way | The line's data is lost, because its address is unknown beyond its set, so it cannot be written back. The loss is reported only through the error log (`ERR_TAG_UE`) and the UE interrupt. A later read of the address returns older data with OKAY, as the interface specification states. |
 | tracker age timeout | The timeout is a round-robin sweep that clears one bit every `INTERVAL` cycles. A bit is cleared at the latest 256 x `INTERVAL` cycles after its last set, and it can be cleared as soon as the cycle after it. There is no age per bit. |
 | limit of random_id_miss_mix | The test fails at or below 0.23 reads a cycle, the design review's figure for the failing case. No figure is stated for the fixed design, so a smaller loss of throughput would pass. |
 | recording point of a held write-back B | `random_errors` takes a maintenance step to record the write-backs still waiting for B at the step's W, with 8 cycles of margin. The interface specification says only that they are recorded when the step has completed. |
 | bank gain and write time | The controller model picks the cheapest queued write. With 30 or more banks in a queue it always finds another bank group, so the mean write cost is 2.00 cycles with the search on and off, on both builds (`make test`, `make bank_full`). The wider bank spread therefore does not show up as write time in this model. |
+| protocol models on a loaded machine | `make model` failed twice at a load average of about 20, because the message model ran past its 300 s limit (about 5 million of its 6,509,568 states). Run directly without the limit, it found no error in 6,509,568 states in 368 s. The pipeline model passed (2,692,344 states). The times in the model notes are from an idle machine. |
 | fill beats share one input buffer | A fill beat that waits for its victim op holds RREADY low for every ID. The wait is bounded because victim ops never wait for fills. |
 | read-modify-write | A partial write hit holds later ops of its set and way until its write is done, so a stream of partial-write hits runs at two thirds of the pass rate. |
 | tag error reporting | One tag error event is logged per pass, so a row with two bad entries is under-counted. |
