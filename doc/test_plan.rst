@@ -721,7 +721,10 @@ Flows
      - ``scripts/coverage.py`` runs the test list with Verilator line and branch coverage.
        Lines and branches of the RTL must reach 90%. Exclusions are in
        ``dv/coverage/exclusions.txt``, each with its reason. The cover points of this plan
-       are in ``dv/coverage/cml_cover_points.sv``, and each must be hit.
+       are in ``dv/coverage/cml_cover_points.sv``, and each must be hit. The ``bank-full``
+       line is left out, because the same test runs on the 256 KiB build, and each ``top
+       full`` line runs on the 256 KiB build unless that build already runs it with the same
+       seed.
    * - ``make mutants``
      - One-line RTL faults from the mutant table in ``dv/mutants/table.tsv``, each applied to
        a copy of the RTL and run against the test named in its row.
@@ -731,6 +734,9 @@ Flows
        mode, depth or "unbounded", result and run time, then "N proved, M failed". A failed
        assertion, an unreached cover, an undecided or timed-out proof, a model without
        properties, a missing tool or solver and an unparsed status all fail the target.
+   * - ``make bank_full``
+     - ``bank_spread`` on the 2 MiB build (the ``bank-full`` line of the test list), outside
+       CI, with a limit of 3,600 s per run. A missed target fails it, as in the 256 KiB run.
    * - ``make bank_rates``
      - The bank figure at peer rates 0, 40, 100 and 200 and at the highest rate at which no
        controller queue is ever full, each with the slice's own write-back rate, outside CI.
@@ -750,6 +756,11 @@ Flows
    * - ``make synth``
      - The 2 MiB build: area per hierarchy for the 4% target and worst setup slack at
        400 MHz, slow corner, before placement (DR11, DR14).
+   * - ``make pnr``
+     - The 256 KiB build laid out unit by unit with the OpenROAD flow at the WC and BC
+       corners, outside CI. ``scripts/pnr_report.py`` fails a unit on a missing or unparsed
+       report line, a router DRC violation, an unrouted net or a negative setup or hold slack
+       at either corner.
 
 Formal proofs
 -------------
