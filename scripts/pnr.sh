@@ -1,20 +1,11 @@
 #!/usr/bin/env bash
-# make pnr: lays out each unit of the 256 KiB build with the OpenROAD flow
-# (syn/config.mk, syn/constraints.sdc) and reads the reports with
-# scripts/pnr_report.py, which fails the run on any miss or missing figure.
-#
-#   PNR_UNITS   units to lay out (default: all seven)
-#   PNR_JOBS    units laid out at once (default 1)
-#   PNR_ROUTES  units in detailed route at once (default 1); a large unit's
-#               detailed route takes up to about 10 GB
-#   NUM_CORES   threads per unit (default 4)
 set -euo pipefail
 
 repo=$(cd "$(dirname "$0")/.." && pwd)
 work=$(realpath -m "${1:-build/pnr}")
 units=${PNR_UNITS:-cml_req_in cml_mshr cml_data cml_tag_pipe cml_wbq cml_csr cml_blp}
-jobs=${PNR_JOBS:-1}
-routes=${PNR_ROUTES:-1}
+jobs=${PNR_JOBS:-1}       # units laid out at once
+routes=${PNR_ROUTES:-1}   # units in detailed route at once, up to 10 GB each
 : "${FLOW_HOME:?FLOW_HOME must point at the OpenROAD flow scripts}"
 command -v flock > /dev/null || { echo "pnr: flock not found"; exit 1; }
 
