@@ -178,7 +178,7 @@ time.
 | `cml_wbq` | detailed route, not finished | | +559.4 ps | +27.5 ps | +1,007.0 ps | -0.1 ps | | | figures after global route |
 | `cml_tag_pipe` | global route; detailed route stopped for memory | | +2.2 ps | +89.9 ps | +881.9 ps | -0.1 ps | | | figures after global route |
 | `cml_mshr` | global route | | +348.2 ps | +53.3 ps | +900.3 ps | -0.6 ps | | | figures after global route |
-| `cml_req_in` | clock tree synthesis; global route not finished | | +284.1 ps | 0.0 ps | +836.0 ps | -0.1 ps | | | figures after clock tree synthesis |
+| `cml_req_in` | global route | | +129.5 ps | +43.9 ps | +741.3 ps | -0.5 ps | | | figures after global route |
 | `cml_data` | clock tree synthesis; global route stopped for memory | | | | | -11.3 ps left by hold repair | | | figures after clock tree synthesis |
 
 The figures before sign-off come from OpenSTA on the stage's database with the IO latencies
@@ -186,7 +186,9 @@ measured after clock tree synthesis. A hold slack of -0.1 to -0.6 ps after globa
 the incremental reroute leaves after repair, which the 20 ps margin is there to absorb. The
 worst setup path of `cml_tag_pipe` runs from the hash-mask input to the way-modify register of
 the replacement unit, because the input launches at the worst corner's insertion delay measured
-after clock tree synthesis while the routed tree is faster.
+after clock tree synthesis while the routed tree is faster. That of `cml_req_in` is the
+combinational read of the write data buffer from `i_wdb_rd_idx` to `o_wdb_rd_data`, which
+carries the corner spread on top of both port budgets.
 
 ## Release state
 
