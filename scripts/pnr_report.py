@@ -10,18 +10,18 @@ COUNTS = ("cells", "macros", "unrouted")
 AREAS = ("cell_area", "macro_area")
 STAGES = (
     ("synth", "1_*", "1_synth"),
-    ("floorplan", "2_*", "2_4_floorplan_pdn"),
-    ("place", "3_*", "3_5_place_dp"),
-    ("cts", "4_*", "4_1_cts"),
+    ("floorplan", "2_*", "2_floorplan"),
+    ("place", "3_*", "3_place"),
+    ("cts", "4_*", "4_cts"),
     ("grt", "5_1_*", "5_1_grt"),
     ("route", "5_2_*", "5_2_route"),
-    ("finish", "[56]_[3-9]*", "6_report"),
+    ("finish", "[56]_[3-9]*", "6_final"),
 )
 IO_LATENCY = re.compile(r"(io_latency\w*) sinks (\d+) early (\S+) late (\S+)\s*$")
 
 
-def stage_logs(work, unit):
-    return work / unit / "logs" / "asap7" / f"{unit}_layout" / "base"
+def stage_folder(work, unit, kind):
+    return work / unit / kind / "asap7" / f"{unit}_layout" / "base"
 
 
 def read_signoff(path, problems):
@@ -80,12 +80,12 @@ def read_io_latency(path, tag, problems):
     return early, late
 
 
-def read_stage(folder, signoff):
-    """Last stage that finished, and the one after it if its log was started."""
+def read_stage(folder, results, signoff):
+    """Last stage with a result, and the one after it if its log was started."""
     reached = "none"
     started = ""
-    for name, pattern, log in STAGES:
-        if (folder / f"{log}.log").is_file():
+    for name, pattern, result in STAGES:
+        if (results / f"{result}.odb").is_file():
             reached = name
             started = ""
         elif any(folder.glob(f"{pattern}.log")):
@@ -129,7 +129,7 @@ def main():
     rows = []
     for unit in options.units:
         problems = []
-        folder = stage_logs(options.work, unit)
+        folder = stage_folder(options.work, unit, "logs")
         figures = read_signoff(folder / "7_signoff.log", problems)
         drc = read_router_drc(folder / "5_2_route.log", problems)
         seconds, peak_kb = read_runtime(folder, problems)
@@ -138,7 +138,7 @@ def main():
         if (folder / "7_signoff.log").is_file():
             final_latency = read_io_latency(folder / "7_signoff.log", "io_latency_signoff",
                                             problems)
-        stage = read_stage(folder, figures)
+        stage = read_stage(folder, stage_folder(options.work, unit, "results"), figures)
 
         # CRITERIA
         for corner in CORNERS:

@@ -181,8 +181,9 @@ time.
 | `cml_req_in` | global route | | +129.5 ps | +43.9 ps | +741.3 ps | -0.5 ps | | | figures after global route |
 | `cml_data` | clock tree synthesis; global route stopped for memory | | | | | -11.3 ps left by hold repair | | | figures after clock tree synthesis |
 
-The figures before sign-off come from OpenSTA on the stage's database with the IO latencies
-measured after clock tree synthesis. A hold slack of -0.1 to -0.6 ps after global route is what
+The figures before sign-off were read once with OpenSTA on the stage's database of this
+`make pnr` run, with the IO latencies measured after clock tree synthesis. They are not part
+of the `make pnr` report, which gives only the stage reached for a unit that did not finish. A hold slack of -0.1 to -0.6 ps after global route is what
 the incremental reroute leaves after repair, which the 20 ps margin is there to absorb. The
 worst setup path of `cml_tag_pipe` runs from the hash-mask input to the way-modify register of
 the replacement unit, because the input launches at the worst corner's insertion delay measured
