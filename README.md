@@ -175,11 +175,11 @@ time.
 |---|---|---|---|---|---|---|---|---|---|
 | `cml_csr` | signed off | 5,274 | +715.6 ps | +23.1 ps | +1,096.4 ps | +18.1 ps | 0 | 0 | passes |
 | `cml_blp` | signed off, without the hold margin | 3,189 | +1,145.9 ps | +47.8 ps | +1,370.1 ps | -4.1 ps | 0 | 0 | fails BC hold on `o_tracker` outputs; with the margin, global-route repair stopped at the resizer's buffer limit with -1.6 ps left |
-| `cml_wbq` | detailed route, not finished | | +559.4 ps | +27.5 ps | +1,007.0 ps | -0.1 ps | | | figures after global route |
-| `cml_tag_pipe` | global route; detailed route stopped for memory | | +2.2 ps | +89.9 ps | +881.9 ps | -0.1 ps | | | figures after global route |
-| `cml_mshr` | global route | | +348.2 ps | +53.3 ps | +900.3 ps | -0.6 ps | | | figures after global route |
-| `cml_req_in` | global route | | +129.5 ps | +43.9 ps | +741.3 ps | -0.5 ps | | | figures after global route |
-| `cml_data` | clock tree synthesis; global route stopped for memory | | | | | -11.3 ps left by hold repair | | | figures after clock tree synthesis |
+| `cml_wbq` | detailed route, not finished | 20,097 and 14 macros | +559.4 ps | +27.5 ps | +1,007.0 ps | -0.1 ps | | | figures after global route |
+| `cml_tag_pipe` | global route; detailed route stopped for memory | 23,505 and 4 macros | +2.2 ps | +89.9 ps | +881.9 ps | -0.1 ps | | | figures after global route |
+| `cml_mshr` | global route | 39,263 | +348.2 ps | +53.3 ps | +900.3 ps | -0.6 ps | | | figures after global route |
+| `cml_req_in` | global route | 44,177 | +129.5 ps | +43.9 ps | +741.3 ps | -0.5 ps | | | figures after global route |
+| `cml_data` | clock tree synthesis; global route stopped for memory | 42,072 and 32 macros | +31.6 ps | -40.1 ps | +770.6 ps | -19.3 ps | | | figures after the repair of clock tree synthesis, which stopped with violations left |
 
 The figures before sign-off were read once with OpenSTA on the stage's database of this
 `make pnr` run, with the IO latencies measured after clock tree synthesis. They are not part
