@@ -215,7 +215,7 @@ None of the rows is a hang.
 |---|---|
 | area share of the tracker, hash and search logic | Missed after three attempts. The best figure is 4.05% in `make synth` against the 4% target (breakdown in the results table). The attempts gave 6.00%, 4.17% and 4.05%. The third predecoded the tracker's set sources and moved its reset onto the clear lines. A two-level tracker look-up came out larger, because the flow restructures each module with ABC after the `-noabc` mapping. The 256-bit tracker in `cml_blp` alone is 1.6%. Two `make synth` runs of unchanged RTL, compared once by hand, differed by up to 30 um2 in other units, so the share can move by a few hundredths between runs. The hash-mask registers sit in `cml_csr` and are not counted in the share. |
 | bank figure against the peer write rate | The +20% target is met at 40 write-backs per peer every 10,000 cycles, the rate of the target run, and missed from about 50 upward: +19.9% at 50, +15.1% at 100, +9.8% at 200, +6.8% at 320 (about the 33% write time in Bank-Aware Replacement Decisions (BARD), section 1) and +4.2% at 691. The figures at 0, 40, 100, 200 and 691 are from `make bank_rates`, and those at 50 and 320 from one-off runs of `bank_spread` with `+peer_rate` set by hand, which are not part of a make target. The gain comes from the slice's own share of each queue, which shrinks as the peers write more. |
-| layout | `make pnr` does not pass after two runs. The best figures per unit are in the layout table; `cml_csr` (with the committed configuration) and `cml_wbq` pass, `cml_blp` misses BC hold by 4.1 ps, and the four large units did not reach the end of detailed route. The main cause is the single IO clock latency per unit: with the best corner's insertion delay on early edges and the worst corner's on late edges, every port check carries the corner spread, and the hold buffers this takes on output paths reach the resizer's buffer limit on `cml_blp` (256 tracker outputs) once a 20 ps margin is asked. Port delays referenced to a clock pin inside the unit (`-reference_pin`), which follow each corner, would remove that spread. They were not tried. `cml_data`'s tree is about 1 ns deep at the worst corner. One-off trials on its placed database, outside `make pnr`, found that the pin placer puts `i_clk` in a die corner (475 ps of wire to the tree root), and that the pin held to the middle of the bottom edge, buffers every 80 um, macros clustered in pairs and a second hold-only repair give a median insertion of 648 ps (WC) and 436 ps (BC) and +20.1 ps of hold at both corners after clock tree synthesis. These settings are not in `syn/config.mk` and were not run through routing. At the load of this run the large units did not reach the end of detailed route, which took 161 minutes and 10 GB for `cml_tag_pipe` in the first run. |
+| layout | `make pnr` does not pass after two runs. The best figures per unit are in the layout table; `cml_csr` (with the committed configuration) and `cml_wbq` pass, `cml_blp` misses BC hold by 4.1 ps, and the four large units did not reach the end of detailed route. The main cause is the single IO clock latency per unit: with the best corner's insertion delay on early edges and the worst corner's on late edges, every port check carries the corner spread, and the hold buffers this takes on output paths reach the resizer's buffer limit on `cml_blp` (256 tracker outputs) once a 20 ps margin is asked. The flow's don't-use list excludes the ASAP7 hold cells, so hold repair uses small buffers only. Port delays referenced to a clock pin inside the unit (`-reference_pin`), which follow each corner, would remove that spread. They were not tried. `cml_data`'s tree is about 1 ns deep at the worst corner. One-off trials on its placed database, outside `make pnr`, found that the pin placer puts `i_clk` in a die corner (475 ps of wire to the tree root), and that the pin held to the middle of the bottom edge, buffers every 80 um, macros clustered in pairs and a second hold-only repair give a median insertion of 648 ps (WC) and 436 ps (BC) and +20.1 ps of hold at both corners after clock tree synthesis. These settings are not in `syn/config.mk` and were not run through routing. At the load of this run the large units did not reach the end of detailed route, which took 161 minutes and 10 GB for `cml_tag_pipe` in the first run. |
 | `miss_stream_bandwidth_ids` | Fails. The specification sizes the 32 trackers for the slice's 12.8 GB/s (32 bytes a cycle) over about 150 ns of miss latency. With distinct IDs and 130 ns of memory latency the fill bandwidth is 24.26 bytes a cycle (9.71 GB/s), and 23.31 (9.3 GB/s) with random IDs in `miss_stream_bandwidth` (`make test`). A one-off sweep of the memory latency from 0 to 52 cycles, outside any make target, moved it only from 23.1 to 24.3, so the trackers are not the limit. 32 bytes a cycle is also the ceiling of the slave R channel, so the figure needs an R beat in every cycle. The data banks take a fill write and a replayed read per clean miss, plus the fence op of each allocation, which may be the limit. That was not confirmed. |
 | bounded front-end proof | The proof of `cml_req_in` (B order per ID, and the issue-stage and FIFO rules inside it) is bounded at 12 cycles after reset, because its k-induction did not finish in 300 s. The write data buffer is a black box in that proof, so W data is checked by simulation only. The other proofs are unbounded. |
 | WBQ data in the proofs | The WBQ proof cuts out its beat banks and decoder, so the data sent on W and its error flags are checked by simulation only. |
