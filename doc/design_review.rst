@@ -238,10 +238,13 @@ plan gives.
        bound (256 x ``INTERVAL`` plus one cycle per wait) is then unbounded, and stale marks
        pile up until the RRIP victim stands.
      - medium
-     - None in the RTL. A controller sends a clear only when a write issues, and a write costs
-       at least 2 cycles, so a conforming controller is never valid two cycles in a row and
-       the bound is 256 x (``INTERVAL`` + 1). Only performance is at stake, never data or
-       progress. The case is listed in the known issues.
+     - None in the RTL. Each subchannel of the project's controller clears at most every
+       second cycle, but the controller merges its two subchannels into one clear a cycle, so
+       its clear stays valid in every cycle for as long as both subchannels keep issuing, every
+       second cycle, a write that is the last one pending to its bank. Each wait then lasts
+       until that run ends, at the latest at the next refresh of either subchannel while
+       refresh is enabled, so the slice alone gives no bound in cycles. Only performance is at
+       stake, never data or progress. The case is listed in the known issues.
      - ``cml_blp_tb`` (``a_sweep_wait``), ``hint_sideband``
    * - DR26
      - The test plan and ``sweep_register`` checked a clear within 256 x ``SWEEP`` cycles,

@@ -519,7 +519,8 @@ moves at most one line every two cycles.
      - Value
    * - First R beat of a read hit after the AR handshake, slice idle
      - at most 14 cycles
-   * - R-channel cycles busy under all-hit random reads, RREADY always high
+   * - R-channel cycles busy under all-hit random reads of whole lines (two beats), RREADY
+       always high
      - at least 90%
    * - Distinct banks holding writes when the controller model starts a drain, 16-requester
        write-heavy mix with a footprint of four times the slice, search enabled against
@@ -764,8 +765,20 @@ directly. A model predicts victims exactly when requests to one set are issued o
 each after the previous one to that set has completed. A reservation is known to be present
 for a request whose response (last R beat or B) comes before the MSHR's last fill beat is
 accepted, and known to be gone for a request whose address handshake comes after the first R
-beat of a read that waited on that MSHR. A fill from the WBQ has no visible fill beat, so only
-the second bound applies to it. Between those points, the model must accept both.
+beat of a read that waited on that MSHR. A fill from the WBQ has no visible fill beat, so the
+first bound does not apply to it.
+
+When no other request, MSHR or maintenance step is in flight, a reservation is also known to
+be gone for a request whose address handshake comes after the cycle in which the MSHR's last
+fill beat is accepted, provided that beat came 5 or more cycles after its AR handshake. For a
+fill from the WBQ this holds for a request whose address handshake comes 9 or more cycles
+after the B handshake of the write that allocated the MSHR. Both points move one cycle later
+for each further request waiting on the MSHR. Between the known points, the model must accept
+both.
+
+A WBQ entry stops being a fill source at the B handshake of its write-back, so an allocation
+that needs the old contents of its line, by a request whose address handshake comes in that
+cycle or later, sends an AR unless a newer WBQ entry of the line exists.
 
 Where requests meet
 -------------------
@@ -894,7 +907,9 @@ stored with a fixed code that always decodes as uncorrectable.
      - RRESP SLVERR on that beat.
      - ``ERR_DATA_UE``
    * - Partial write over an uncorrectable or poisoned word
-     - The word is stored poisoned. A write that covers the whole word stores it clean.
+     - The word is stored poisoned. A write that covers the whole word stores it clean. The
+       read-modify-write reads both beats of the line, and each beat with an uncorrectable or
+       poisoned word logs one ``ERR_DATA_UE``, whether or not the write covers the word.
      - ``ERR_DATA_UE``
    * - Fill beat with RRESP other than OKAY
      - All four words of the beat stored poisoned. A read served from the fill gets SLVERR on
@@ -952,7 +967,8 @@ either count for such a read, and either value of ``OVERFLOW``.
 The logged location is the line address and the way. Fill and write-back events carry the full
 line address. Tag and data events carry only the set, in the set-index bits of the line
 address, with every other bit zero. A tag event carries the lowest way with an error of the
-reported kind, and write-back events carry way 0.
+reported kind, a fill event the way being filled, a data event the way that holds the line,
+and a write-back event way 0.
 
 Registers
 ---------

@@ -264,7 +264,9 @@ has issued.
 A write whose strobes do not cover the whole line first reads the line from DRAM, merges the
 old bytes under its byte mask and is then written as a whole burst, with its check symbols
 computed anew. Reads of such an entry wait for the merge. A 64-bit word read for the merge that
-is poisoned or uncorrectable stays poisoned unless the write covers all eight of its bytes.
+is poisoned or uncorrectable stays poisoned unless the strobes merged into the entry by the
+time the read data returns cover all eight of its bytes, or a write that merges later covers
+all eight by itself.
 
 Poison
 ~~~~~~
@@ -280,8 +282,8 @@ Bank clears
 The write queue counts the writes not yet issued to each bank. When a WR or WRA command leaves
 no such write for its bank, the controller sends one clear {subchannel, bank group, bank} on
 ``o_clear_valid`` and ``o_clear_bank``. The two subchannels' clears are merged into one clear
-a cycle, each delayed by at most two cycles. A write that merges into a queued entry adds no
-clear.
+a cycle, each one or two cycles after the cycle that carries the first clock of its WR or WRA
+on the DFI. A write that merges into a queued entry adds no clear.
 
 DFI
 ---
@@ -898,6 +900,10 @@ rest. BL/2 is 8 nCK for BL16.
 
 The standard allows 16 nCK (tCCD_L_WR2) between same-group writes when the second write needs
 no internal read-modify-write. We keep 32 nCK, which holds in every case.
+
+``t_ras`` must be larger than ``t_rcd``, as it is in every speed bin. The scheduler does not
+guard against other settings, under which two requests to different rows of one bank can keep
+closing each other's row before its column command issues.
 
 Rules
 ~~~~~

@@ -7,9 +7,10 @@ is 2-bit SRRIP with a bank-aware victim search that steers write-backs towards D
 pending write. The target is ASAP7 at 400 MHz.
 
 The repository also holds the DDR5 memory controller that sits behind the slices, one per
-channel (top `cml_mc`, see DDR5 memory controller below). It is being built. Its main path is in
-place and tested, and its error handling, scrub, refresh management and DFI updates are not yet
-built.
+channel (top `cml_mc`, see DDR5 memory controller below). Every feature of its architecture,
+error handling, scrub, refresh management and DFI updates included, is built and tested at its
+top level, and a system test runs it with the slice. It has no release yet (see Release
+state).
 
 ```
              AXI4 slave                      APB          bank hint sideband
@@ -128,7 +129,7 @@ placement, at the slow corner, with no wire load.
 | figure | target | measured | make target |
 |---|---|---|---|
 | first read-hit beat after the AR handshake, idle | at most 14 cycles | 11 cycles (both builds) | `make test` (`rd_hit_latency`) |
-| R-channel busy, all-hit random reads, no backpressure | at least 90% | 99.6% | `make test` (`rd_hit_stream_busy`) |
+| R-channel busy, all-hit random reads of whole lines (two beats), no backpressure | at least 90% | 99.6% | `make test` (`rd_hit_stream_busy`) |
 | distinct banks holding writes when a controller queue starts a drain, search on against off, 16 requesters, write-heavy, footprint four times the slice, die-model peers at 624 write-backs per peer every 10,000 cycles | at least 20% more | 39.16 against 29.95, +30.7% (the top-level `search_bank_spread`, with the top-level testbench's own hint generators: 36.36 against 29.75, +22.2%) | `make test` (`bank_spread`) |
 | same, 2 MiB build | at least 20% more | 39.19 against 29.93, +30.9% (a controller queue was full for 1 and 3 cycles on two channels in the half with the search off) | `make bank_full` |
 | hit rate, search on against off (reads and partial writes) | within 1 point | 25.12% against 24.88% (256 KiB), 25.06% against 24.98% (2 MiB) | `make test`, `make bank_full` |
@@ -140,7 +141,7 @@ placement, at the slow corner, with no wire load.
 | line and branch coverage of the RTL, cover points of the test plan | at least 90%, every point | 100% of lines and branches with the written exclusions, 36 of 36 cover points (422 s in the CI run below) | `make coverage` |
 | mutants | every row killed, at most two waived per block | 66 rows: 62 killed, 0 survived, 4 waived (M08 and M37 of the slice, M40 and M59 of the controller); 198 s in the CI run below | `make mutants` |
 | victims checked against the reference model | every victim | 487 to 7,039 per random top-level run, 139,175 in `bank_spread` with 97,777 hint banks and write-backs, and 1,112,519 in the 2 MiB `bank_spread` with 781,954 hint banks and write-backs | `make test`, `make bank_full` |
-| fill bandwidth, read misses with distinct IDs, memory latency 52 cycles (130 ns) | slave R busy in at least 90% of the steady window (28.8 bytes a cycle of the channel's 32), the specification's sizing of the 32 trackers for 12.8 GB/s | 100.0% busy, 32.00 bytes a cycle (12.80 GB/s), no cycle without a free tracker (24.26 bytes a cycle and 144 such cycles before the early return) | `make test` (`miss_stream_bandwidth_ids`) |
+| fill bandwidth, read misses with distinct IDs, memory latency 52 cycles (130 ns), the two beats of each fill returned back to back | slave R busy in at least 90% of the steady window (28.8 bytes a cycle of the channel's 32), the specification's sizing of the 32 trackers for 12.8 GB/s | 100.0% busy, 32.00 bytes a cycle (12.80 GB/s), no cycle without a free tracker (24.26 bytes a cycle and 144 such cycles before the early return) | `make test` (`miss_stream_bandwidth_ids`) |
 | idle read miss, AR handshake to the first R beat and to RLAST, memory latency 52 cycles | none stated | 64 and 65 cycles (165 ns to RLAST); 68 and 69 cycles (175 ns) before the early return | `make test` (`miss_stream_bandwidth_ids`) |
 | fill bandwidth, read misses with random IDs, memory latency 52 cycles | no limit | 27.88 bytes a cycle (11.15 GB/s); 23.31 before the early return | `make test` (`miss_stream_bandwidth`) |
 | write-back throughput, eviction-heavy traffic | none stated | 5.6 GB/s (14.01 bytes a cycle) | `make test` (`eviction_heavy`) |
@@ -585,7 +586,8 @@ None of the rows is a hang.
 | mutant M37 | Waived in the table, the second and last waiver the specification allows. It changes the result of `lowest_slot` in `cml_data_early` for an empty vector, which is used only when a commit finds no open place, and the assertion `a_commit_one_whole` (run in every simulation) shows that every commit finds exactly one. eqy (sat and sby, depth 5) proved 42 of its 71 partitions and not those fed by the slot choice, so the waiver rests on that argument and the assertion, not on a proof. |
 | control share of the mutant rows | 17 of the 36 rows are in control logic, not half, because the two rows that left the table with their lines (M04 and M05, the old sweep counter) were both control rows. A later draw can add control rows. |
 | tag uncorrectable error in a DIRTY way | The line's data is lost, because its address is unknown beyond its set, so it cannot be written back. The loss is reported only through the error log (`ERR_TAG_UE`) and the UE interrupt. A later read of the address returns older data with OKAY, as the interface specification states. |
-| tracker age timeout | The timeout is a round-robin sweep that clears one bit every `INTERVAL` cycles through the clear decode of the bit's channel. In a cycle in which that channel's controller sends a clear, the sweep waits. A bit is cleared at the latest 256 x `INTERVAL` cycles after its last set plus one cycle per wait, which is at most 256 x (`INTERVAL` + 1) while no controller input is valid two cycles in a row, and it can be cleared as soon as the cycle after it. There is no age per bit. A controller input that is valid in every cycle stops the sweep in every channel (design review row DR25). A conforming controller clears at most once per write and a write costs at least 2 cycles, so this needs a controller outside the specification, and it costs only victim choice. |
+| tracker age timeout | The timeout is a round-robin sweep that clears one bit every `INTERVAL` cycles through the clear decode of the bit's channel. In a cycle in which that channel's controller sends a clear, the sweep waits. A bit is cleared at the latest 256 x `INTERVAL` cycles after its last set plus one cycle per wait, which is at most 256 x (`INTERVAL` + 1) while no controller input is valid two cycles in a row, and it can be cleared as soon as the cycle after it. There is no age per bit. A controller input that is valid in every cycle stops the sweep in every channel (design review row DR25), and the project's controller does not rule this out. Each of its subchannels clears at most every second cycle, but the two are merged into one clear a cycle, so the output stays valid in every cycle for as long as both subchannels keep issuing, every second cycle, a write that is the last one pending to its bank. Each wait lasts until such a run ends, which with refresh enabled is at the latest at the next refresh of either subchannel, so the slice alone gives no bound in cycles. Only victim choice is at stake, never data or progress. |
+| fill bandwidth with interleaved fill beats | The fill-bandwidth figure assumes that the two beats of each fill come back to back, as the slice's memory model returns them. The interface lets beats of fills with different IDs interleave, and the slice then keeps R busy in fewer cycles, because a burst served from its fill waits for its second beat. A copy of `miss_stream_bandwidth_ids` whose memory model alternated the beats of two fills with up to 12 cycles of jitter, run once outside `make test`, gave 63.8% R busy against the 90% of the target. No make target measures this case. |
 | limit of random_id_miss_mix | The test fails at or below 0.23 reads a cycle, the design review's figure for the failing case. No figure is stated for the fixed design, so a smaller loss of throughput would pass. |
 | recording point of a held write-back B | `random_errors` takes a maintenance step to record the write-backs still waiting for B at the step's W, with 8 cycles of margin. The interface specification says only that they are recorded when the step has completed. |
 | bank gain and write time | The controller model picks the cheapest queued write. With 30 or more banks in a queue it always finds another bank group, so the mean write cost is 2.00 cycles with the search on and off, on both builds (`make test`, `make bank_full`). The wider bank spread therefore does not show up as write time in this model. |
@@ -606,7 +608,6 @@ None of the rows is a hang.
 | memory controller: software command wait | While reads keep reaching their age limit, a waiting software command is held, with no stated bound. The bound on a read's wait assumes that software issues no command. |
 | memory controller: PHY latency ranges | `t_phy_wrlat` must be 16 to 36 and `t_rddata_en` 4 to 48. Outside these ranges the DFI unit places data wrongly and only a simulation assertion reports it. The return buffer of sixteen lines is exactly enough at the largest PHY read latency of 64 nCK, with no margin (`mc5_stream_max_phy_latency` measures 85.5% against 85%). |
 | memory controller: software rules not guarded | The controller does not guard against software clearing `dfi_reset_n` or `init_start` in normal mode, writing a map mask while a request is outstanding, setting `DRAIN.high` above 48 or below `DRAIN.low`, or issuing a REFab while four refreshes are already pulled in. The specification forbids each. |
-| memory controller: poison of merged partial writes | When two partial writes merge in the write queue and together cover a poisoned word, the word is returned clean. The specification does not state this case, and the top-level reference model accepts either outcome. |
 | memory controller: command encoding and timing sources | The command encoding table and the DDR5-3200 figures of the timing table were written from a reading of the DDR5 standard (JESD79-5) that the search tools here could not confirm against the standard's own tables. tCCD_L_WR is the cautious 32 nCK, and tRTW is derived. |
 | memory controller: subchannel model | RD and WR carry no row, so an access to a wrong row shows up only as wrong data in the reference model. Stored data survives a controller reset in the model. A fault takes effect at the RD command, so a fault injected between a RD and its data is not seen. The PRAC alert is simplified: it goes low the cycle after the ACT that reaches the row threshold, the back-off's RFMs reset every row at or above it, and the alert's minimum pulse width and alert-to-alert delay are not modelled. The model fails a back-off whose last RFMab comes after the alert's cycle plus `abo_window`, while the specification allows that deadline to move by a running all-bank hold and by update-window cycles; no test has met that case. The model file is one module of about 1,400 lines, past the 600-line guide. |
 | memory controller: top-level testbench | The bank clear check allows a window of 16 cycles around each WR, and the drain test allows 38 to 44 entries at a drain's start and 5 to 10 at its end. The data of poisoned words is not compared. The PHY model never spreads a burst's read phases in the top-level tests. No top-level test writes `MAP_MASK` or checks `MAP_STATUS.bad` (the registers' unit testbench does). `same_id_line_reorder` never reached the inverted order in its eight rounds, because a write to a line is held while a forwarded read of it waits, and it accepts either order. In `rfm_hammer` every RFM was forced, so the RFM issued at RAAIMT in a free slot is shown only by the scheduler's unit test. The 32-bit counts are not driven to saturation anywhere, and `DEVICE_CE_COUNT` saturation only in the registers' unit test. The rate tests pass within four standard deviations of the specification's rate. |
