@@ -292,8 +292,8 @@ Performance
        at most 14.
      -
    * - ``rd_hit_stream_busy``
-     - All-hit random reads, random IDs and shapes, RREADY always high: fraction of R cycles
-       busy over the measurement window. Target: at least 90%.
+     - All-hit random reads of whole lines (two-beat INCR or WRAP), random IDs, RREADY always
+       high: fraction of R cycles busy over the measurement window. Target: at least 90%.
      -
    * - ``same_id_hit_stream``
      - All-hit reads with one ARID, otherwise as ``rd_hit_stream_busy``: R busy. Target: at
