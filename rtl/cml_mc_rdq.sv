@@ -275,23 +275,28 @@ module cml_mc_rdq
   logic [RDQ_ENTRIES-1:0] no_dram;
   logic [RDQ_ENTRIES-1:0] dram;
   logic [RDQ_ENTRIES-1:0] dram_hit;
-  logic [RDQ_ENTRIES-1:0] over_dram;
+  logic [RDQ_ENTRIES-1:0] id_wait;  // waits for an older read of its ID
+  logic [RDQ_ENTRIES-1:0] bank_holder;
   logic [RDQ_ENTRIES-1:0] cas_class;
 
   always_comb begin
     no_dram = '0;
+    id_wait = '0;
     for (int unsigned e = 0; e < HOSTS; e++) begin
       no_dram[e] = fwd_r[e] || resp_r[e] != MC_RESP_OKAY;
+      id_wait[e] = dep_valid_r[e];
     end
-    dram      = valid_r & ~no_dram;
-    dram_hit  = dram & hit_r;
-    over_dram = over_r & dram;
-    cas_class = hit_r | no_dram;
+    dram        = valid_r & ~no_dram;
+    dram_hit    = dram & hit_r;
+    bank_holder = over_r & dram & ~id_wait;
+    cas_class   = hit_r | no_dram;
   end
 
   // Same-bank pairs
   // An older entry past the age limit holds back every younger CAS to its bank, which keeps a
-  // row-hit stream from starving it.
+  // row-hit stream from starving it. An entry that waits for an older read of its ID holds back
+  // nothing, because that read can itself wait for a merge read in the same bank. It becomes a
+  // holder in the cycle after that read issues.
   logic [RDQ_ENTRIES-1:0] cas_blocked;
   logic [RDQ_ENTRIES-1:0] other_hit;
 
@@ -301,8 +306,8 @@ module cml_mc_rdq
     for (int unsigned i = 0; i < RDQ_ENTRIES; i++) begin
       for (int unsigned j = i + 1; j < RDQ_ENTRIES; j++) begin
         if (addr_r[i].bank == addr_r[j].bank) begin
-          if (over_dram[i] && older[i][j]) cas_blocked[j] = 1'b1;
-          if (over_dram[j] && older[j][i]) cas_blocked[i] = 1'b1;
+          if (bank_holder[i] && older[i][j]) cas_blocked[j] = 1'b1;
+          if (bank_holder[j] && older[j][i]) cas_blocked[i] = 1'b1;
           if (dram_hit[i]) other_hit[j] = 1'b1;
           if (dram_hit[j]) other_hit[i] = 1'b1;
         end

@@ -155,6 +155,7 @@ module cml_mc_rdq_tb;
   int picks_kept_write = 0;
   int held_by_id = 0;  // cycles a read was ready but an older read of its ID waited
   int held_by_age = 0;  // cycles a row hit was ready but an older entry past the limit waited
+  int passed_id_wait = 0;  // cycles a row hit went past an old read that waits for its ID
   int held_by_copy = 0;
   int push_event_met = 0;  // pushes whose hit flag came from the same-cycle bank event
   int scrub_picks = 0;
@@ -183,6 +184,14 @@ module cml_mc_rdq_tb;
     return m_valid[e] && age >= int'(cfg.age_limit);
   endfunction
 
+  function automatic bit waits_for_id(input int e);
+    if (!host(e)) return 0;
+    for (int i = 0; i < int'(HOSTS); i++) begin
+      if (i != e && m_valid[i] && m_id[i] == m_id[e] && m_seq[i] < m_seq[e]) return 1;
+    end
+    return 0;
+  endfunction
+
   function automatic int lowest_free_host();
     for (int e = 0; e < int'(HOSTS); e++) if (!m_valid[e]) return e;
     return -1;
@@ -207,13 +216,9 @@ module cml_mc_rdq_tb;
         end
       end
     end
-    if (host(e)) begin
-      for (int i = 0; i < int'(HOSTS); i++) begin
-        if (i != e && m_valid[i] && m_id[i] == m_id[e] && m_seq[i] < m_seq[e]) begin
-          if (count) held_by_id++;
-          return 0;
-        end
-      end
+    if (waits_for_id(e)) begin
+      if (count) held_by_id++;
+      return 0;
     end
     if (no_dram(e)) begin
       if (m_fwd[e] && !wrq_data_ready[m_wrq_entry[e]]) begin
@@ -224,17 +229,22 @@ module cml_mc_rdq_tb;
     end
     bank = m_addr[e].bank;
     if (hits(e)) begin
+      bit passed;
       if (!can_cas[bank]) return 0;
+      passed = 0;
       for (int i = 0; i < int'(RDQ_ENTRIES); i++) begin
-        if (i != e && past_limit(
-                i
-            ) && !no_dram(
-                i
-            ) && m_addr[i].bank == bank && m_seq[i] < m_seq[e]) begin
-          if (count) held_by_age++;
-          return 0;
+        if (i == e || !past_limit(i) || no_dram(i)) continue;
+        if (m_addr[i].bank != bank || m_seq[i] > m_seq[e]) continue;
+
+        // A read that waits for an older read of its ID holds back nothing
+        if (waits_for_id(i)) begin
+          passed = 1;
+          continue;
         end
+        if (count) held_by_age++;
+        return 0;
       end
+      if (count && passed) passed_id_wait++;
       return 1;
     end
     if (bank_open[bank]) begin
@@ -781,6 +791,84 @@ module cml_mc_rdq_tb;
     drain("scrub lowest");
   endtask
 
+  // The merge read of a forwarded read's entry gets its CAS while an older read of the same ID
+  // and bank, past the limit, waits for the forwarded read.
+  task automatic check_merge_behind_id_wait();
+    localparam int unsigned LIMIT = 8;
+    localparam int unsigned BANK = 10;
+    localparam int unsigned WRQ_ENTRY = 17;
+    dram_addr_t line;
+    int         start;
+    random_on     = 0;
+    cfg.age_limit = AGE_W'(LIMIT);
+    @(negedge clk);
+    all_ready();
+    drive_idle();
+    wrq_data_ready = '0;
+    line = '{bank: dbank_t'(BANK), row: row_t'(16'hA404), col: col_t'(5)};
+    other_event.act = 1'b1;
+    other_event.bank = line.bank;
+    other_event.row = line.row;
+    @(negedge clk);
+
+    // Forwarded read, then a read of its ID to another row
+    other_event    = '0;
+    push           = 1'b1;
+    push_req       = host_read(BANK, 0, 4);
+    push_req.addr  = line;
+    push_fwd       = 1'b1;
+    push_fwd_entry = wrq_idx_t'(WRQ_ENTRY);
+    @(negedge clk);
+    push_req = host_read(BANK, 'h96B2, 4);
+    push_fwd = 1'b0;
+    @(negedge clk);
+
+    // Merge read of the forwarded entry, then a read of a third row
+    push      = 1'b0;
+    rmw_valid = 1'b1;
+    rmw_addr  = line;
+    rmw_entry = wrq_idx_t'(WRQ_ENTRY);
+    @(negedge clk);
+    rmw_valid = 1'b0;
+    push      = 1'b1;
+    push_req  = host_read(BANK, 'h66E6, 6);
+    @(negedge clk);
+    push = 1'b0;
+    wait_cycles(LIMIT + 4);
+    @(negedge clk);
+
+    if (queued() != 4)
+      fail($sformatf("merge behind ID wait: %0d reads queued, 4 pushed", queued()));
+    for (int e = 0; e < int'(RDQ_ENTRIES); e++) begin
+      if (m_valid[e] && !past_limit(e)) fail($sformatf("entry %0d is not past the limit", e));
+    end
+    if (!pick.valid || pick.tag.kind != RD_RMW || pick.need != NEED_CAS)
+      fail($sformatf(
+           "merge read's CAS not picked behind a read that waits for its ID: pick %0b entry %0d %s",
+           pick.valid,
+           pick.entry,
+           pick.need.name()
+           ));
+
+    // Merge read, then its data lands and the rest follow
+    accept = 1'b1;
+    @(negedge clk);
+    if (m_valid[RMW_ENTRY]) fail("the merge read did not issue");
+    wait_cycles(3);
+    @(negedge clk);
+    wrq_data_ready[WRQ_ENTRY] = 1'b1;
+    start = cycle;
+    while (queued() != 0) begin
+      @(negedge clk);
+      if (cycle - start > 20)
+        fail($sformatf("merge behind ID wait: %0d reads left after the merge read", queued()));
+    end
+    $display("merge behind ID wait: the merge read issued, the rest served in %0d cycles",
+             cycle - start);
+    drive_idle();
+    drain("merge behind ID wait");
+  endtask
+
   // Reset in traffic, then a push in the first cycle after reset.
   task automatic check_reset();
     set_rates(60, 50, 60, 80);
@@ -844,6 +932,7 @@ module cml_mc_rdq_tb;
     check_write_mode();
     check_scrub_lowest();
     check_hit_stream();
+    check_merge_behind_id_wait();
 
     set_rates(50, 60, 70, 80);
     random_phase("random, wide", 15000, 512);
@@ -876,10 +965,10 @@ module cml_mc_rdq_tb;
 
     if (picks_over == 0 || picks_hit == 0 || picks_act == 0 || picks_pre == 0 ||
         picks_no_dram == 0 || picks_kept_write == 0 || held_by_id == 0 || held_by_age == 0 ||
-        held_by_copy == 0 || push_event_met == 0 || scrub_picks == 0 || scrub_held_by_read == 0 ||
+        held_by_copy == 0 || passed_id_wait == 0 || push_event_met == 0 || scrub_picks == 0 || scrub_held_by_read == 0 ||
         scrub_held_by_mode == 0 || scrub_push_blocked == 0) begin
       fail($sformatf(
-           "rules not exercised: %0d over, %0d hit, %0d ACT, %0d PRE, %0d no DRAM, %0d kept in write mode, held %0d by ID, %0d by age, %0d by copy, %0d pushes met an event, scrub %0d picks, held %0d by reads, %0d by write mode, %0d offers refused",
+           "rules not exercised: %0d over, %0d hit, %0d ACT, %0d PRE, %0d no DRAM, %0d kept in write mode, held %0d by ID, %0d by age, %0d by copy, passed %0d reads waiting for their ID, %0d pushes met an event, scrub %0d picks, held %0d by reads, %0d by write mode, %0d offers refused",
            picks_over,
            picks_hit,
            picks_act,
@@ -889,6 +978,7 @@ module cml_mc_rdq_tb;
            held_by_id,
            held_by_age,
            held_by_copy,
+           passed_id_wait,
            push_event_met,
            scrub_picks,
            scrub_held_by_read,
@@ -900,6 +990,7 @@ module cml_mc_rdq_tb;
              picks_over, picks_hit, picks_act, picks_pre, picks_no_dram);
     $display("holds: %0d by ID order, %0d by the age limit, %0d by copy data", held_by_id,
              held_by_age, held_by_copy);
+    $display("row hits past an old read that waits for its ID: %0d", passed_id_wait);
     $display("scrub: %0d picks, held %0d cycles by other reads and %0d by write mode", scrub_picks,
              scrub_held_by_read, scrub_held_by_mode);
     $display("%0d cycles, %0d reads served", cycle, served);
