@@ -2143,7 +2143,8 @@ zero on a port that sends only supported shapes. With the reset values and no er
 bound is 512 + 680 + 250 + 64 = 1,506 cycles. The terms come from these rules:
 
 - A read that reaches the age limit ends a write drain and goes before row hits. No younger
-  request gets a column command to its bank until it has been served.
+  request gets a column command to its bank until it has been served. A read that waits for
+  an earlier read of its ID holds back no column command until that read has issued.
 - Reads at the age limit are served oldest first. Each of the at most 31 older reads costs at
   most one row cycle of one bank (``t_rc``), and the read itself one more.
 - A read served from a partial write waits for that entry's merge read. The entry offers its
