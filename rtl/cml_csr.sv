@@ -39,8 +39,6 @@ module cml_csr
 
   // REGISTER OFFSETS
   localparam logic [APB_ADDR_W-1:0] ADDR_ID = 12'h000;
-  localparam logic [APB_ADDR_W-1:0] ADDR_CTRL = 12'h004;
-  localparam logic [APB_ADDR_W-1:0] ADDR_SWEEP = 12'h008;
   localparam logic [APB_ADDR_W-1:0] ADDR_SETWAY_CTRL = 12'h010;
   localparam logic [APB_ADDR_W-1:0] ADDR_SETWAY_STATUS = 12'h014;
   localparam logic [APB_ADDR_W-1:0] ADDR_CLEANALL_CTRL = 12'h018;
@@ -51,8 +49,6 @@ module cml_csr
   localparam logic [APB_ADDR_W-1:0] ADDR_ERR_LINE_LO = 12'h034;
   localparam logic [APB_ADDR_W-1:0] ADDR_ERR_LINE_HI = 12'h038;
   localparam logic [APB_ADDR_W-1:0] ADDR_ERR_COUNT = 12'h03C;
-  localparam logic [APB_ADDR_W-1:0] ADDR_HASH_FIRST = 12'h040;
-  localparam logic [APB_ADDR_W-1:0] ADDR_HASH_LAST = 12'h07C;
 
   localparam logic [15:0] ID_PART = 16'h4C4C;
   localparam logic [3:0] ID_MAJOR = 4'd1;
@@ -66,9 +62,6 @@ module cml_csr
   localparam int unsigned IRQ_SETWAY = 3;
 
   // STATE
-  logic                        search_disable_r;
-  logic       [   SWEEP_W-1:0] sweep_interval_r;
-  hash_mask_t [    BANK_W-1:0] hash_mask_r;
   logic       [     IRQ_W-1:0] irq_status_r;
   logic       [     IRQ_W-1:0] irq_enable_r;
   logic                        log_valid_r;
@@ -97,46 +90,51 @@ module cml_csr
   logic                        write;
   logic                        mapped;
   logic       [APB_ADDR_W-1:0] word_addr;
-  logic                        hash_access;
-  logic       [           2:0] hash_index;
-  logic                        hash_high;
+  logic       [APB_DATA_W-1:0] csr_rdata;
+  logic                        csr_mapped;
 
-  assign access      = i_psel && i_penable && i_init_done;
-  assign write       = access && i_pwrite;
+  assign access    = i_psel && i_penable && i_init_done;
+  assign write     = access && i_pwrite;
   // PADDR[1:0] carry no meaning on a 32-bit register file
-  assign word_addr   = {i_paddr[APB_ADDR_W-1:2], 2'b00};
-  assign hash_access = (word_addr >= ADDR_HASH_FIRST) && (word_addr <= ADDR_HASH_LAST);
-  assign hash_index  = word_addr[5:3];
-  assign hash_high   = word_addr[2];
+  assign word_addr = {i_paddr[APB_ADDR_W-1:2], 2'b00};
 
   always_comb begin
-    mapped   = 1'b1;
-    o_prdata = '0;
+    csr_mapped = 1'b1;
+    csr_rdata  = '0;
     unique case (word_addr)
-      ADDR_ID: o_prdata = {ID_PART, ID_MAJOR, ID_MINOR, 3'b000, 5'(SET_W)};
-      ADDR_CTRL: o_prdata = {31'b0, search_disable_r};
-      ADDR_SWEEP: o_prdata = {{(APB_DATA_W - SWEEP_W) {1'b0}}, sweep_interval_r};
+      ADDR_ID: csr_rdata = {ID_PART, ID_MAJOR, ID_MINOR, 3'b000, 5'(SET_W)};
       ADDR_SETWAY_CTRL:
-      o_prdata = {7'b0, setway_r.invalidate, 4'b0, setway_r.way, (16 - SET_W)'(0), setway_r.set};
-      ADDR_SETWAY_STATUS: o_prdata = {30'b0, setway_fail, setway_busy};
-      ADDR_CLEANALL_CTRL: o_prdata = '0;
-      ADDR_CLEANALL_STATUS: o_prdata = {29'b0, cleanall_fail, cleanall_ended_r, cleanall_busy};
-      ADDR_IRQ_STATUS: o_prdata = {{(APB_DATA_W - IRQ_W) {1'b0}}, irq_status_r};
-      ADDR_IRQ_ENABLE: o_prdata = {{(APB_DATA_W - IRQ_W) {1'b0}}, irq_enable_r};
-      ADDR_ERR_INFO: o_prdata = {20'b0, log_way_r, log_kind_r, 2'b00, log_overflow_r, log_valid_r};
-      ADDR_ERR_LINE_LO: o_prdata = log_line_r[31:0];
-      ADDR_ERR_LINE_HI: o_prdata = {24'b0, log_line_r[LINE_W-1:32]};
-      ADDR_ERR_COUNT: o_prdata = {ue_count_r, ce_count_r};
-      default: begin
-        if (hash_access) begin
-          o_prdata = hash_high ? APB_DATA_W'(hash_mask_r[hash_index][MASK_W-1:32]) :
-              hash_mask_r[hash_index][31:0];
-        end else begin
-          mapped = 1'b0;
-        end
-      end
+      csr_rdata = {7'b0, setway_r.invalidate, 4'b0, setway_r.way, (16 - SET_W)'(0), setway_r.set};
+      ADDR_SETWAY_STATUS: csr_rdata = {30'b0, setway_fail, setway_busy};
+      ADDR_CLEANALL_CTRL: csr_rdata = '0;
+      ADDR_CLEANALL_STATUS: csr_rdata = {29'b0, cleanall_fail, cleanall_ended_r, cleanall_busy};
+      ADDR_IRQ_STATUS: csr_rdata = {{(APB_DATA_W - IRQ_W) {1'b0}}, irq_status_r};
+      ADDR_IRQ_ENABLE: csr_rdata = {{(APB_DATA_W - IRQ_W) {1'b0}}, irq_enable_r};
+      ADDR_ERR_INFO: csr_rdata = {20'b0, log_way_r, log_kind_r, 2'b00, log_overflow_r, log_valid_r};
+      ADDR_ERR_LINE_LO: csr_rdata = log_line_r[31:0];
+      ADDR_ERR_LINE_HI: csr_rdata = {24'b0, log_line_r[LINE_W-1:32]};
+      ADDR_ERR_COUNT: csr_rdata = {ue_count_r, ce_count_r};
+      default: csr_mapped = 1'b0;
     endcase
   end
+
+  // BANK TRACKER, HASH AND SEARCH REGISTERS
+  // CTRL, SWEEP and the hash masks sit in their own module, so that synthesis
+  // counts them with the logic they configure. Their read data joins there.
+  cml_csr_bank u_bank (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_write         (write),
+      .i_word_addr     (word_addr),
+      .i_pwdata        (i_pwdata),
+      .i_csr_rdata     (csr_rdata),
+      .i_csr_mapped    (csr_mapped),
+      .o_prdata        (o_prdata),
+      .o_mapped        (mapped),
+      .o_search_disable(o_search_disable),
+      .o_hash_mask     (o_hash_mask),
+      .o_sweep_interval(o_sweep_interval)
+  );
 
   assign o_pready  = i_init_done;
   assign o_pslverr = access && !mapped;
@@ -187,9 +185,6 @@ module cml_csr
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      search_disable_r <= 1'b0;
-      sweep_interval_r <= SWEEP_W'(SWEEP_RESET);
-      for (int n = 0; n < BANK_W; n++) hash_mask_r[n] <= hash_mask_reset(n);
       irq_status_r   <= '0;
       irq_enable_r   <= '0;
       log_valid_r    <= 1'b0;
@@ -201,12 +196,6 @@ module cml_csr
       ue_count_r     <= '0;
       irq_r          <= 1'b0;
     end else begin
-      if (write && word_addr == ADDR_CTRL) search_disable_r <= i_pwdata[0];
-      if (write && word_addr == ADDR_SWEEP) sweep_interval_r <= i_pwdata[SWEEP_W-1:0];
-      if (write && hash_access && mapped) begin
-        if (hash_high) hash_mask_r[hash_index][MASK_W-1:32] <= i_pwdata[MASK_W-33:0];
-        else hash_mask_r[hash_index][31:0] <= i_pwdata;
-      end
       if (write && word_addr == ADDR_IRQ_ENABLE) irq_enable_r <= i_pwdata[IRQ_W-1:0];
 
       // interrupt status
@@ -244,9 +233,6 @@ module cml_csr
     end
   end
 
-  assign o_search_disable = search_disable_r;
-  assign o_hash_mask = hash_mask_r;
-  assign o_sweep_interval = sweep_interval_r;
   assign o_irq = irq_r;
 
   // MAINTENANCE SEQUENCER

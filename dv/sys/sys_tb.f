@@ -16,6 +16,7 @@ rtl/cml_blp.sv
 rtl/cml_req_wdb.sv
 rtl/cml_req_issue.sv
 rtl/cml_req_in.sv
+rtl/cml_tag_lanes.sv
 rtl/cml_tag_pipe.sv
 rtl/cml_mshr.sv
 rtl/cml_data_beat_enc.sv
@@ -25,6 +26,7 @@ rtl/cml_data_early.sv
 rtl/cml_data.sv
 rtl/cml_wbq.sv
 rtl/cml_csr_maint.sv
+rtl/cml_csr_bank.sv
 rtl/cml_csr.sv
 rtl/cml_llc.sv
 rtl/cml_mc_pkg.sv
