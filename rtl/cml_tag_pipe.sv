@@ -300,7 +300,7 @@ module cml_tag_pipe
   logic            t1_attach;
   logic            t1_alloc;
   logic            t1_fill;  // allocation that takes an MSHR
-  logic            t1_long;
+  logic            t1_search;
 
   assign t1_rows         = t1_valid_r && reads_rows(t1_pass_r.kind);
   assign t1_request      = t1_valid_r && is_request(t1_pass_r.kind);
@@ -312,10 +312,6 @@ module cml_tag_pipe
   assign t1_hit          = t1_request && !i_mshr_cam_hit && (|hit_ways);
   assign t1_alloc        = t1_request && !i_mshr_cam_hit && !(|hit_ways);
   assign t1_fill         = t1_alloc && (t1_read || !t1_pass_r.full_line);
-
-  // The disabled-search rule (RRIP victim DIRTY) needs no term of its own,
-  // because the victim is always one of the unreserved ways checked here.
-  assign t1_long         = t1_maint || (t1_alloc && (|(way_dirty & ~i_mshr_resv_mask)));
 
   assign o_mshr_cam_line = t1_pass_r.line;
   assign o_wbq_cam_line  = t1_pass_r.line;
@@ -348,11 +344,9 @@ module cml_tag_pipe
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       x_valid_r <= 1'b0;
-      x_long_r  <= 1'b0;
       x_step_r  <= STEP_T2;
     end else if (t1_valid_r) begin
       x_valid_r <= 1'b1;
-      x_long_r  <= t1_long;
       x_step_r  <= STEP_T2;
     end else if (w_now) begin
       x_valid_r <= 1'b0;
@@ -387,6 +381,8 @@ module cml_tag_pipe
   logic  [LANE_GROUP_W-1:0] lane_group;
   tag_t  [       LANES-1:0] lane_tag;
   set_t                     lane_set;
+  tag_t  [       LANES-1:0] row_tag;
+  tag_t  [        WAYS-1:0] held_tag;
   logic                     victim_valid;
   way_t                     victim;
   way_t                     victim_next;
@@ -395,16 +391,41 @@ module cml_tag_pipe
   logic                     touch;
   way_t                     touch_way;
 
-  // T1 lanes hash the raw ways 0 to 3 from the macro. Later lanes take the
-  // corrected entries, which the decision registers already hold.
-  assign lane_valid = t1_valid_r ? t1_long : (x_valid_r && x_long_r && !w_now);
-  assign lane_group = t1_valid_r ? '0 : LANE_GROUP_W'(x_step_r + 1'b1);
-  assign lane_set   = t1_valid_r ? t1_set : x_set;
-
-  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane_tag
-    assign lane_tag[lane] = t1_valid_r ? raw_data[lane][TAG_W-1:0] :
-                                         x_data_r[{lane_group, LANE_W'(lane)}][TAG_W-1:0];
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_row_tag
+    assign row_tag[lane] = raw_data[lane][TAG_W-1:0];
   end
+
+  for (genvar way = 0; way < WAYS; way++) begin : g_held_tag
+    assign held_tag[way] = x_data_r[way][TAG_W-1:0];
+  end
+
+  // The lanes and the pass length sit in their own module, so that synthesis
+  // counts them with the search.
+  cml_tag_lanes #(
+      .LANES(LANES)
+  ) u_lanes (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_load          (t1_valid_r),
+      .i_maint         (t1_maint),
+      .i_alloc         (t1_alloc),
+      .i_search_disable(i_search_disable),
+      .i_dirty         (way_dirty),
+      .i_resv          (i_mshr_resv_mask),
+      .i_row_tag       (row_tag),
+      .i_row_set       (t1_set),
+      .o_search        (t1_search),
+      .i_held_valid    (x_valid_r),
+      .i_held_w        (w_now),
+      .i_held_step     (x_step_r),
+      .i_held_tag      (held_tag),
+      .i_held_set      (x_set),
+      .o_held_long     (x_long_r),
+      .o_lane_valid    (lane_valid),
+      .o_lane_group    (lane_group),
+      .o_lane_tag      (lane_tag),
+      .o_lane_set      (lane_set)
+  );
 
   cml_repl #(
       .LANES(LANES)
@@ -417,7 +438,7 @@ module cml_tag_pipe
       .i_resv        (i_mshr_resv_mask),
       .i_fixed       (is_maint(t1_pass_r.kind)),
       .i_fixed_way   (t1_pass_r.way),
-      .i_search      (t1_alloc && !i_search_disable),
+      .i_search      (t1_search),
       .i_dirty       (way_dirty),
       .i_error       (entry_error),
       .i_tracker     (i_tracker),
