@@ -8,12 +8,11 @@ TARGET_PERCENT = 4.0
 CLOCK_PS = 2500.0
 TOP = "cml_llc"
 
-# Hierarchies counted as tracker, hash and search logic. The search lanes are
-# counted through their own module when it exists, or else through the whole
-# cml_repl, which then also brings in the plain SRRIP logic.
-TRACKER_MODULES = ("cml_blp", "cml_bank_hash")
-SEARCH_MODULE = "cml_repl_search"
-SEARCH_FALLBACK = "cml_repl"
+# Hierarchies counted as tracker, hash and search logic, each with everything
+# below it: the tracker with its sweep, the search with its hashes, the lane
+# selection and pass length in the tag pipeline, and the CTRL, SWEEP and
+# hash-mask registers. Every one of them must be in the netlist.
+COUNTED_MODULES = ("cml_blp", "cml_repl_search", "cml_bank_hash", "cml_tag_lanes", "cml_csr_bank")
 
 
 def liberty_areas(paths):
@@ -78,9 +77,7 @@ def main():
         print(f"FAIL no module {TOP} in {options.stat}")
         return 1
     bases = {name.split("$")[0] for name in modules}
-    search = SEARCH_MODULE if SEARCH_MODULE in bases else SEARCH_FALLBACK
-    counted_bases = set(TRACKER_MODULES) | {search}
-    for base in counted_bases:
+    for base in COUNTED_MODULES:
         if base not in bases:
             problems.append(f"no {base} hierarchy in the netlist")
 
@@ -104,11 +101,11 @@ def main():
         if module not in modules:
             problems.append(f"submodule {module} has no statistics")
             return
-        here = inside or module.split("$")[0] in counted_bases
+        here = inside or module.split("$")[0] in COUNTED_MODULES
         area = local_area(module) * multiplicity
         total += area
         if here:
-            counted.append((module, area))
+            counted.append((module, multiplicity, area))
         for child, count in modules[module]["submodules"].items():
             visit(child, multiplicity * count, here)
 
@@ -116,13 +113,13 @@ def main():
     if unknown:
         problems.append(f"cells without a Liberty area: {', '.join(sorted(unknown))}")
 
-    share = 100.0 * sum(area for _, area in counted) / total if total else 0.0
+    counted_area = sum(area for _, _, area in counted)
+    share = 100.0 * counted_area / total if total else 0.0
     print(f"standard-cell area of {TOP}, macros excluded: {total:.1f} um2")
-    print("hierarchies counted as tracker, hash and search logic:")
-    for module, area in counted:
-        print(f"  {module:<70} {area:9.1f} um2")
-    if search == SEARCH_FALLBACK:
-        print(f"  no {SEARCH_MODULE} module, so all of {SEARCH_FALLBACK} is counted (upper bound)")
+    print("hierarchies counted as tracker, hash and search logic (own cells, all instances):")
+    for module, instances, area in counted:
+        print(f"  {module:<70} {instances:3d} x {area / instances:8.1f} = {area:9.1f} um2")
+    print(f"  {'counted':<70} {'':16} {counted_area:9.1f} um2")
     print(f"tracker, hash and search share: {share:.2f}% (target at most {TARGET_PERCENT:.0f}%)")
     if share > TARGET_PERCENT:
         problems.append(f"area share {share:.2f}% is above {TARGET_PERCENT:.0f}%")
