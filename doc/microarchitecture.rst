@@ -58,7 +58,7 @@ Units
    * - ``cml_tag_pipe``
      - Pass pipeline over the tag and replacement rows, tag SECDED, hit and miss decision,
        MSHR and WBQ lookups, allocation, B and data-op generation, array initialization.
-       Contains ``cml_repl``.
+       Contains ``cml_repl`` and ``cml_tag_lanes``, the lane selection and pass length.
    * - ``cml_repl``
      - SRRIP update and the RRIP victim. Contains ``cml_repl_search``, the bank-aware search
        (four lanes, tracker look-up, candidate choice and last key).
@@ -78,7 +78,7 @@ Units
        hash used for every bank ID.
    * - ``cml_csr``
      - APB registers, error log and interrupt. Contains ``cml_csr_maint``, the maintenance
-       sequencer.
+       sequencer, and ``cml_csr_bank``, the CTRL, SWEEP and hash-mask registers.
 
 Tag pipeline
 ------------
@@ -558,28 +558,19 @@ at most once per four cycles.
 WBQ data: an eviction writes two beats and sends two beats. With the data in two beat banks
 each bank sees one write and one read per eviction, which fits in a two-cycle pass.
 
-Area: the tracker in ``cml_blp`` (256 flops with seven sources) and all of ``cml_repl_search``
-(four lane hashes over the tag bits, the set hash, the tracker look-ups, the candidate choice
-and the last key) are counted against the 4% target. The mask registers are counted in
-``cml_csr``. ``make synth`` measures 3.54% (726.3 of 20,535.8 um2), so the target is met at
-the fourth attempt. The first synthesis gave 6.00%. The second attempt removed the search's own
-copy of the tracker, narrowed the lane hashes to the tag bits and simplified the tracker look-up
-(4.17%). The third predecoded each set source of the tracker as two one-hot halves of the bank
-ID and let reset act through the clear lines instead of a reset term on every tracker flop
-(4.05%). The fourth removed the sweep's own decode and moved the sweep timer into
-``cml_blp_sweep`` (see Bank tracker), which took the counted logic from 761.4 to 726.3 um2.
-Note that the total also grew by about 1,749 um2 with the early return of read misses, so part
-of the margin comes from the larger total: against the previous total the counted logic alone
-gives 3.87%. We also tried a two-level tracker look-up built from 16-bit groups, once, with the
-``make synth`` flow on a copy of the RTL. It was not kept, because ``cml_repl_search`` came out
-larger (256.0 against 245.2 um2). The flow still restructures every module with ABC after the
-``-noabc`` mapping.
+Area: every module that serves only the tracker, the hash and the search is counted against
+the 4% target. These are ``cml_blp`` with ``cml_blp_sweep`` (256 tracker flops with seven
+sources), ``cml_repl_search`` with its four lane hashes and the set hash (tracker look-ups,
+candidate choice and the last key), ``cml_tag_lanes`` (lane selection and the pass length) and
+``cml_csr_bank`` (CTRL, SWEEP and the eight hash masks with their write and read-back).
+``make synth`` measures 4.82% (986.7 of 20,465.5 um2), so the target is missed, and the known
+issues list the miss.
 
 Clock: 2.5 ns. The deepest planned paths are a lane (raw tag bits, masked parity, 256:1
 select, key compare) and the 32-entry MSHR CAM with the reserved-way mask, both at T1. The
 first synthesis found a deeper path in the data array, which the registered macro access
 removed (see Data array and the data-op queue). With it, ``make synth`` reports a worst
-slack of +577 ps before placement, at the slow corner.
+slack of +586 ps before placement, at the slow corner.
 
 Unit interfaces
 ---------------
