@@ -133,8 +133,8 @@ placement, at the slow corner, with no wire load.
 | distinct banks holding writes when a controller queue starts a drain, search on against off, 16 requesters, write-heavy, footprint four times the slice, die-model peers at 624 write-backs per peer every 10,000 cycles | at least 20% more | 39.16 against 29.95, +30.7% (the top-level `search_bank_spread`, with the top-level testbench's own hint generators: 36.36 against 29.75, +22.2%) | `make test` (`bank_spread`) |
 | same, 2 MiB build | at least 20% more | 39.19 against 29.93, +30.9% (a controller queue was full for 1 and 3 cycles on two channels in the half with the search off) | `make bank_full` |
 | hit rate, search on against off (reads and partial writes) | within 1 point | 25.12% against 24.88% (256 KiB), 25.06% against 24.98% (2 MiB) | `make test`, `make bank_full` |
-| tracker, hash and search logic, share of standard-cell area excluding macros, 2 MiB build | at most 4% | 3.54% (726.3 of 20,535.8 um2: cml_blp 238.8 and its sweep 26.8, cml_repl_search 239.2, four lane hashes 49.7 each, set hash 22.7). The counted logic is 35.1 um2 smaller than the 761.4 of the previous landing, which alone gives 3.87% of that landing's total, and the total grew by 1,749 um2 with the early return of read misses | `make synth` |
-| worst setup slack at 400 MHz, 2 MiB build | at least 0 | +577 ps, no failing path | `make synth` |
+| tracker, hash and search logic, share of standard-cell area excluding macros, 2 MiB build | at most 4% | 4.82%, missed (986.7 of 20,465.5 um2: `cml_blp` 238.8 and its sweep 26.8, `cml_repl_search` 239.2, four lane hashes 49.7 each, set hash 22.7, the CTRL, SWEEP and hash-mask registers in `cml_csr_bank` 218.2, the lane selection and pass length in `cml_tag_lanes` 42.3) | `make synth` |
+| worst setup slack at 400 MHz, 2 MiB build | at least 0 | +586.5 ps, no failing path | `make synth` |
 | layout of the 256 KiB build, unit by unit, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack | see the layout table | `make pnr` |
 | synthesized 256 KiB netlist in Icarus from X | passes, control outputs known after reset | passes on the RTL with the early return: 1,183 cycles, 122 R beats and 26 B responses checked, 29 fills, 15 write-backs; every valid and ready output, `o_hint_valid`, `o_irq` and `o_pready` known from the first reset edge | `make netlist` |
 | formal proofs | proved, or bounded with the depth stated | 20 of 20 tasks pass: every property proved unbounded except those of `cml_req_in`, bounded at depth 12; 59 s on 8 jobs in the CI run below | `make formal` |
@@ -548,18 +548,19 @@ MC11 to MC24 of the design review) were fixed in the RTL or the specification.
 ## Release state
 
 This is not release 1.0, because the specification asks a release to pass `make pnr`, and
-after five runs it does not (see the layout section: `cml_csr` and `cml_blp` pass with their
-port budgets, `cml_mshr` misses by 14.8 ps, four units did not finish, and the assembly has not
-run).
+after five runs it does not (see the layout section: `cml_blp` passes with its port budgets,
+the `cml_csr` row is stale since its CTRL, SWEEP and hash-mask registers moved into
+`cml_csr_bank`, `cml_mshr` misses by 14.8 ps, four units did not finish, and the assembly has
+not run).
 `make netlist` was not run again in this session, because it follows a passing `make pnr`. The
 other parts of a release are in place. Every feature of the specification is implemented,
 including the early return of read misses, and the proofs, the mutants, the victim checks and
 the netlist test pass on the final RTL. No hang and no undetected data corruption is known.
 The known loss of data is the detected one of a tag uncorrectable error in a DIRTY way, which
 SECDED cannot correct and which is reported through the error log and the interrupt. Besides
-the layout, the bank gain with random peers above about 40 write-backs per peer is missed and
-listed in the known issues. The die-model bank figure, the fill bandwidth and the area share
-are met.
+the layout, the area share of the tracker, hash and search (4.82% against 4%) and the bank
+gain with random peers above about 40 write-backs per peer are missed and listed in the known
+issues. The die-model bank figure and the fill bandwidth are met.
 
 The memory controller has no release. Every feature of its architecture is built, wired into
 `cml_mc` and tested at the top level, and the system test with the slice runs in CI. It misses
@@ -574,9 +575,9 @@ None of the rows is a hang.
 
 | test or item | reason |
 |---|---|
-| area share and the larger total | The target is met at 3.54% in `make synth`, at the fourth attempt (6.00%, 4.17%, 4.05%, 3.54%). Part of the margin comes from the larger total: the early return of read misses added about 1,749 um2 of other logic (mostly the four places of 512 bits). Against the previous landing's total the counted logic alone would give 3.87%. Two `make synth` runs of unchanged RTL, compared once by hand, differed by up to 30 um2 in other units, so the share can move by a few hundredths between runs. The hash-mask registers sit in `cml_csr` and are not counted in the share. |
+| area share | Missed at 4.82% in `make synth` (986.7 of 20,465.5 um2), 168.1 um2 above the 4% target. The count covers every module that serves only the tracker, the hash and the search: `cml_blp` with its sweep, `cml_repl_search` with its hashes, the CTRL, SWEEP and hash-mask registers with their write and read-back (`cml_csr_bank`, 218.2 um2, of which 105.3 are its 289 flops) and the lane selection with the pass length (`cml_tag_lanes`, 42.3 um2). Outside the count are the victim move in `cml_repl` (about 1 um2 when that unit is synthesized alone) and one bit of the pass step counter. Counted this way the first run gave 5.03%, and one way to shrink it (one-hot selects for the mask read-back and the lane tags, lane tags narrowed to the hashed bits) gave 4.82%. Small rewrites of these modules moved their area by about 20 um2 either way after ABC, so the rest of the gap needs a smaller tracker, search or hash, which is an architecture change. Two `make synth` runs of unchanged RTL have differed by up to 30 um2 in other units. |
 | bank figure with random peers | With die-model peers, the target case, the gain is +29.8% to +31.2% at every rate of `make bank_rates` and above +20% at every rate its search tried (+29.8% at 999). With random peers, one slice with the search among fifteen without it, the +20% target is met at 40 write-backs per peer (+21.2%) and missed from some rate between 40 and 100 upward: +14.9% at 100, +10.1% at 200 and +4.1% at 676 in `make bank_rates`, and +6.95% at 333 and +2.41% at 999 in its search. The gain then comes from the slice's own share of each queue, which shrinks as the peers write more. |
-| layout | `make pnr` does not pass after five runs. `cml_csr` and `cml_blp` pass with their rows and kept abstracts committed. In the fifth run `cml_mshr` completed for the first time and misses WC setup by 14.8 ps on a feed-through between units (its row is committed), `cml_data` reached global route at -1.7 ps with its clock tree fixed, `cml_req_in` was stopped in detailed route after global route at -28.9 ps, and `cml_tag_pipe` and `cml_wbq` were not started. The assembly has never run. Apart from `cml_mshr`, no unit has had a complete run with the present settings, so the limit of two complete runs is not yet reached for them. |
+| layout | `make pnr` does not pass after five runs. `cml_blp` passes with its row and kept abstract committed. `cml_csr` passed too, and its row is stale since its registers for the tracker, hash and search moved into `cml_csr_bank`. In the fifth run `cml_mshr` completed for the first time and misses WC setup by 14.8 ps on a feed-through between units (its row is committed), `cml_data` reached global route at -1.7 ps with its clock tree fixed, `cml_req_in` was stopped in detailed route after global route at -28.9 ps, and `cml_tag_pipe` and `cml_wbq` were not started. The assembly has never run. Apart from `cml_mshr`, no unit has had a complete run with the present settings, so the limit of two complete runs is not yet reached for them. |
 | port budgets between units | The budgets come from the units as synthesized and timed alone with no wires. Each unit's share of a path gets 50 ps and is then multiplied by 1.14, the largest factor with which every path between units fits the period with 150 ps per wire (`make pnr_budgets`). The tracker lookup from `cml_tag_pipe` through `cml_mshr` and back sets that factor, and the tracker check from `cml_req_in` through `cml_mshr` and back is nearly as long, so each unit on them has little more than its synthesized delay. After global route `cml_mshr` missed its budget by 5.2 ps at `o_check_set_full`, `cml_wbq` by 17.5 ps at `o_cam_idx` (the lookup of the write-back buffer), and `cml_tag_pipe` kept 1.5 ps (`make pnr`, global-route parasitics). If these paths miss after layout, a register on them in the RTL is the fix, not a wider budget. The minimum delays are not derived, so 20 ps stands for every neighbour, while a RAM tile needs 50 ps of hold at its data pins. In `cml_wbq` every one of the 266 hold violations at BC after clock tree synthesis ran from an input port into a tile data pin, and repair inserted 849 hold buffers (`make pnr`, this run). A derived minimum delay or a register on those ports in the RTL is the fix. |
 | reference pin on outputs | OpenSTA takes the reference pin's late arrival on setup paths and its early arrival on hold paths. For an output that is the optimistic side of the capture edge, by the spread between the pin's early and late arrival within one corner (12.0 ps at WC and 6.9 ps at BC after clock tree synthesis in `cml_csr`). The 20 ps hold margin of the repair covers it for hold, and for setup it is not modelled. |
 | layout results record | The hash in `syn/pnr_results.tsv` covers a unit's RTL, `syn/config.mk`, the SDC, the Tcl helpers, the sign-off script and the unit's own files in `syn/units`, but not the flow scripts, the tools or the PDK, so a row stays current across a tool update. A change to a shared file makes every row stale. The RTL files are found by the `cml_` names that each file uses, so a name in a string also counts, which can only make a row stale too early. The hold-buffer count that `syn/post_cts.tcl` and the sign-off print counts instances named `hold*` and comes out below the resizer's own count (245 against 2,808 in `cml_data`), so the figures here are the resizer's. It will be corrected with the next change to the shared files. |
