@@ -183,7 +183,7 @@ Random peers (one slice with the search among fifteen without it):
 
 ### Layout
 
-The 256 KiB build synthesizes to 146,719 cells in `make netlist`, more than the 40,000 cells
+The 256 KiB build synthesizes to 145,576 cells in `make netlist`, more than the 40,000 cells
 past which the specification allows a layout unit by unit. `make pnr` therefore lays out each
 of the seven units that `cml_llc` instantiates as its own design: `cml_req_in`,
 `cml_tag_pipe`, `cml_mshr`, `cml_data`, `cml_wbq`, `cml_csr` and `cml_blp`. Every run reads
