@@ -5,7 +5,8 @@ module cml_mc_sched
     input logic    i_clk,
     input logic    i_rst_n,
     input mc_cfg_t i_cfg,
-    input logic    i_dfi_ready,  // DFI init complete
+    input logic    i_dfi_ready,    // DFI init complete
+    input logic    i_dfi_reset_n,  // DFI_CTRL.dfi_reset_n, on the DFI one cycle later
 
     // SOFTWARE COMMANDS
     input  logic    i_sw_cmd_valid,
@@ -57,9 +58,14 @@ module cml_mc_sched
   localparam logic [PHASE_W-1:0] LAST_PHASE = PHASE_W'(PHASES - 1);
 
   // MODE AND RESERVATION STATE
-  logic dfi_ready_r;  // queues and refresh are served
+  logic dfi_ready;  // DRAM out of reset and DFI init complete
+  logic dfi_ready_r;
+  logic dfi_live;  // commands may be chosen in this cycle
   logic reserve_r;  // phase 0 holds the second clock of the last command
   logic drain_r;
+
+  assign dfi_ready = i_dfi_ready && i_dfi_reset_n;
+  assign dfi_live  = dfi_ready_r && i_dfi_reset_n;
 
   // TIMING
   logic [DBANKS-1:0] open_nxt;
@@ -70,6 +76,7 @@ module cml_mc_sched
   logic [DBANKS-1:0][PHASE_W-1:0] wr_phase;
   logic preab_ok;
   logic [PHASE_W-1:0] preab_phase;
+  logic precharged;
   logic idle_ok;
   logic [PHASE_W-1:0] idle_phase;
   logic any_ok;
@@ -105,6 +112,7 @@ module cml_mc_sched
       .i_open           (o_open_valid),
       .o_preab_ok       (preab_ok),
       .o_preab_phase    (preab_phase),
+      .o_precharged     (precharged),
       .o_idle_ok        (idle_ok),
       .o_idle_phase     (idle_phase),
       .o_any_ok         (any_ok),
@@ -174,8 +182,7 @@ module cml_mc_sched
   logic                     ref_urgent;
   logic signed [OWED_W-1:0] ref_owed;
 
-  assign refresh_active = i_cfg.refresh_enable && i_dfi_ready &&
-      (i_cfg.normal_mode || refresh_run_r);
+  assign refresh_active = i_cfg.refresh_enable && dfi_ready && (i_cfg.normal_mode || refresh_run_r);
 
   cml_mc_sched_refresh #(
       .OWED_W(OWED_W)
@@ -239,7 +246,7 @@ module cml_mc_sched
     upd_refresh = upd_pending && upd_refs != '0;
     sw_pending  = i_sw_cmd_valid && !o_sw_cmd_done && !ref_urgent && !read_urgent &&
         !abo_want && !upd_pending;
-    sw_live = sw_pending && (i_sw_cmd.cmd == CMD_NOP || dfi_ready_r);
+    sw_live = sw_pending && (i_sw_cmd.cmd == CMD_NOP || dfi_live);
     any_open = |o_open_valid;
     own_valid = 1'b0;
     own_ok = 1'b0;
@@ -254,7 +261,7 @@ module cml_mc_sched
       own_valid = 1'b1;
       own_ok    = 1'b1;
       own_cmd   = CMD_NONE;
-    end else if (abo_want && dfi_ready_r) begin
+    end else if (abo_want && dfi_live) begin
       own_valid = 1'b1;
       if (any_open) begin
         own_cmd   = CMD_PREAB;
@@ -265,7 +272,7 @@ module cml_mc_sched
         own_ok    = idle_ok;
         own_phase = idle_phase;
       end
-    end else if ((ref_urgent || upd_refresh) && dfi_ready_r) begin
+    end else if ((ref_urgent || upd_refresh) && dfi_live) begin
       own_valid = 1'b1;
       if (any_open) begin
         own_cmd   = CMD_PREAB;
@@ -280,15 +287,16 @@ module cml_mc_sched
       own_valid = 1'b1;
       if (any_open) begin
         own_cmd   = CMD_PREAB;
-        own_ok    = preab_ok;
+        own_ok    = preab_ok && dfi_live;
         own_phase = preab_phase;
       end else begin
-        // an alert seen now goes ahead of the window
+        // An alert seen now goes ahead of the window. A bank closed by RDA or
+        // WRA counts as open until its precharge point.
         own_cmd   = CMD_NONE;
-        own_ok    = !abo_start;
-        grant_now = !abo_start;
+        own_ok    = !abo_start && precharged;
+        grant_now = !abo_start && precharged;
       end
-    end else if (rfm_force && dfi_ready_r) begin
+    end else if (rfm_force && dfi_live) begin
       own_valid = 1'b1;
       if (i_cfg.rfm_all) begin
         if (any_open) begin
@@ -338,12 +346,12 @@ module cml_mc_sched
         // software can always clear the slot.
         default: begin
           own_is_sw = 1'b1;
-          own_cmd   = dfi_ready_r ? CMD_NOP : CMD_NONE;
-          own_ok    = any_ok || !dfi_ready_r;
+          own_cmd   = dfi_live ? CMD_NOP : CMD_NONE;
+          own_ok    = any_ok || !dfi_live;
           own_phase = any_phase;
         end
       endcase
-    end else if (ref_want && dfi_ready_r) begin
+    end else if (ref_want && dfi_live) begin
       own_valid = 1'b1;
       if (any_open) begin
         own_cmd   = CMD_PREAB;
@@ -374,8 +382,8 @@ module cml_mc_sched
   always_comb begin
     rd_bank  = i_rdq_pick.addr.bank;
     wr_bank  = i_wrq_pick.addr.bank;
-    rd_valid = dfi_ready_r && i_rdq_pick.valid && (i_rdq_pick.kept || o_slot_free);
-    wr_valid = dfi_ready_r && o_write_mode && i_wrq_pick.valid;
+    rd_valid = dfi_live && i_rdq_pick.valid && (i_rdq_pick.kept || o_slot_free);
+    wr_valid = dfi_live && o_write_mode && i_wrq_pick.valid;
 
     unique case (i_rdq_pick.need)
       NEED_ACT: begin
@@ -429,7 +437,7 @@ module cml_mc_sched
   always_comb begin
     logic [DBANKS-1:0] idle_open;
     idle_open   = o_can_pre & ~i_rdq_hit_pending & ~i_wrq_hit_pending;
-    close_valid = i_cfg.adaptive_page && dfi_ready_r && |idle_open;
+    close_valid = i_cfg.adaptive_page && dfi_live && |idle_open;
     close_bank  = '0;
     for (int b = DBANKS - 1; b >= 0; b--) begin
       if (idle_open[b]) close_bank = dbank_t'(b);
@@ -453,7 +461,7 @@ module cml_mc_sched
       rfm_free_cmd   = CMD_RFMSB;
       rfm_free_phase = sb_phase[rfm_ba];
     end
-    rfm_free = rfm_free && rfm_want && dfi_ready_r;
+    rfm_free = rfm_free && rfm_want && dfi_live;
   end
 
   // CHOICE
@@ -570,15 +578,15 @@ module cml_mc_sched
   logic sw_block_nxt;
 
   always_comb begin
-    if (!i_dfi_ready) drain_nxt = 1'b0;
+    if (!dfi_ready) drain_nxt = 1'b0;
     else if (drain_r) drain_nxt = (i_wrq_count > (WRQ_W + 1)'(i_cfg.drain_low)) && !i_rdq_over_age;
     else drain_nxt = (i_wrq_count >= (WRQ_W + 1)'(i_cfg.drain_high)) && !i_rdq_over_age;
-    write_mode_nxt = drain_nxt || (i_dfi_ready && !i_rdq_host_waiting && i_wrq_count != '0);
+    write_mode_nxt = drain_nxt || (dfi_ready && !i_rdq_host_waiting && i_wrq_count != '0);
 
     // Queue commands stop while our own command waits, so a stream of row
     // hits cannot push a PREAB out. A read at its age limit lets them go on.
     sw_block_nxt = i_sw_cmd_valid && i_sw_cmd.cmd != CMD_NOP && !read_urgent;
-    queue_allow_nxt = i_dfi_ready && !ref_want && !sw_block_nxt && !abo_want && !i_upd_req &&
+    queue_allow_nxt = dfi_ready && !ref_want && !sw_block_nxt && !abo_want && !i_upd_req &&
         !upd_refresh && !(rfm_force && i_cfg.rfm_all);
   end
 
@@ -638,7 +646,7 @@ module cml_mc_sched
       o_rfm_event        <= 1'b0;
       o_rfm_forced_event <= 1'b0;
     end else begin
-      dfi_ready_r        <= i_dfi_ready;
+      dfi_ready_r        <= dfi_ready;
       refresh_run_r      <= refresh_active;
       reserve_r          <= issue_valid && cmd_two_clocks(issue_cmd) && issue_phase == LAST_PHASE;
       drain_r            <= drain_nxt;
@@ -699,7 +707,10 @@ module cml_mc_sched
 
   a_grant_quiet :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_upd_grant |-> o_cmd.cmd == CMD_NONE && !any_open && !issue_valid);
+      o_upd_grant |-> o_cmd.cmd == CMD_NONE && !any_open && precharged && !issue_valid);
+
+  a_no_command_in_dram_reset :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) issue_valid |-> i_dfi_reset_n);
 
   a_grant_follows_request :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_upd_req |=> !o_upd_grant);

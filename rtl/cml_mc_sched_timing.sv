@@ -28,8 +28,9 @@ module cml_mc_sched_timing
 
     // WHOLE-SUBCHANNEL COMMANDS
     input  logic [ DBANKS-1:0] i_open,
-    output logic               o_preab_ok,     // every open bank may be precharged
+    output logic               o_preab_ok,     // every bank may be precharged
     output logic [PHASE_W-1:0] o_preab_phase,
+    output logic               o_precharged,   // no bank waits for its precharge point
     output logic               o_idle_ok,      // every bank precharged, for REFAB, MRW, MRR, MPC
     output logic [PHASE_W-1:0] o_idle_phase,
     output logic               o_any_ok,       // tRFC, tMRD and tMRR met, for NOP
@@ -419,6 +420,34 @@ module cml_mc_sched_timing
     end
   end
 
+  // PREAB READINESS
+  // A bank closed by RDA or WRA keeps its PRE counter running until its
+  // precharge point, so every bank is taken, open or not. A PREAB before that
+  // point would cut the auto-precharge short of tRAS, tRTP or write recovery.
+  // The largest of the 32 phases is taken bit by bit, so that the fold is a
+  // tree of ORs rather than a chain of compares.
+  ready_t preab_ready_nxt;
+  logic   precharged_nxt;
+
+  always_comb begin
+    logic   [DBANKS-1:0] bank_ok;
+    logic   [DBANKS-1:0] bank_high;
+    logic   [DBANKS-1:0] bank_low;
+    logic   [DBANKS-1:0] bank_done;
+    ready_t              every_bank;
+    for (int unsigned b = 0; b < DBANKS; b++) begin
+      bank_ok[b]   = ready_of(bank_pre_nxt[b]).ok;
+      bank_high[b] = bank_pre_nxt[b][1];
+      bank_low[b]  = bank_pre_nxt[b][0];
+      bank_done[b] = (bank_pre_nxt[b] == '0);
+    end
+    every_bank.ok = &bank_ok;
+    every_bank.phase[1] = |bank_high;
+    every_bank.phase[0] = every_bank.phase[1] ? |(bank_high & bank_low) : |bank_low;
+    preab_ready_nxt = ready_max(every_bank, cmd_ready_nxt);
+    precharged_nxt = &bank_done;
+  end
+
   // MASK OF THE COMMAND REGISTERED NOW
   // A command that shares a rule with this one is held for the next cycle,
   // until the counters have taken this one in. At the default timing this
@@ -444,18 +473,22 @@ module cml_mc_sched_timing
   logic   [DBANKS-1:0] pre_ok_r;
   ready_t [DBANKS-1:0] idle_ready_r;
   ready_t              cmd_ready_r;
+  ready_t              preab_ready_r;
+  logic                precharged_r;
   logic                busy_r;  // a command was registered in the last cycle
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      o_can_act    <= '0;
-      o_can_pre    <= '0;
-      o_can_rd     <= '0;
-      o_can_wr     <= '0;
-      pre_ok_r     <= '0;
-      idle_ready_r <= '0;
-      cmd_ready_r  <= '0;
-      busy_r       <= 1'b0;
+      o_can_act     <= '0;
+      o_can_pre     <= '0;
+      o_can_rd      <= '0;
+      o_can_wr      <= '0;
+      pre_ok_r      <= '0;
+      idle_ready_r  <= '0;
+      cmd_ready_r   <= '0;
+      preab_ready_r <= '0;
+      precharged_r  <= 1'b1;
+      busy_r        <= 1'b0;
     end else begin
       for (int unsigned b = 0; b < DBANKS; b++) begin
         logic allow;
@@ -467,9 +500,11 @@ module cml_mc_sched_timing
         o_can_wr[b] <= allow && !hold_cas && i_open[b] && wr_ready_nxt[b].ok;
         pre_ok_r[b] <= pre_ready_nxt[b].ok;
       end
-      idle_ready_r <= idle_ready_nxt;
-      cmd_ready_r  <= cmd_ready_nxt;
-      busy_r       <= busy_nxt;
+      idle_ready_r  <= idle_ready_nxt;
+      cmd_ready_r   <= cmd_ready_nxt;
+      preab_ready_r <= preab_ready_nxt;
+      precharged_r  <= precharged_nxt;
+      busy_r        <= busy_nxt;
     end
   end
 
@@ -486,17 +521,15 @@ module cml_mc_sched_timing
   assign unused_timing = ^{i_timing.t_refi, i_timing.t_phy_wrlat, i_timing.t_rddata_en};
 
   // WHOLE-SUBCHANNEL READINESS
+  // The counters take an RDA or WRA one cycle late, so o_precharged also
+  // waits out the cycle after one.
   always_comb begin
-    ready_t preab;
     ready_t idle;
-    preab = cmd_ready_r;
-    idle  = cmd_ready_r;
-    for (int unsigned b = 0; b < DBANKS; b++) begin
-      if (i_open[b]) preab = ready_max(preab, '{ok: pre_ok_r[b], phase: o_pre_phase[b]});
-      idle = ready_max(idle, idle_ready_r[b]);
-    end
-    o_preab_ok    = preab.ok && !busy_r;
-    o_preab_phase = preab.phase;
+    idle = cmd_ready_r;
+    for (int unsigned b = 0; b < DBANKS; b++) idle = ready_max(idle, idle_ready_r[b]);
+    o_preab_ok    = preab_ready_r.ok && !busy_r;
+    o_preab_phase = preab_ready_r.phase;
+    o_precharged  = precharged_r && !is_rda && !is_wra;
     o_idle_ok     = idle.ok && !busy_r;
     o_idle_phase  = idle.phase;
     o_any_ok      = cmd_ready_r.ok && !busy_r;
@@ -514,5 +547,21 @@ module cml_mc_sched_timing
     end
     for (int unsigned b = 0; b < DBANKS; b++) o_pre_ok[b] = pre_ok_r[b] && !busy_r;
   end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  logic preab_points_met;
+
+  always_comb begin
+    preab_points_met = !busy_r;
+    for (int unsigned b = 0; b < DBANKS; b++) begin
+      if (bank_pre_r[b] > cnt_t'(i_phase)) preab_points_met = 1'b0;
+    end
+  end
+
+  a_preab_after_precharge_points :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_issue && i_cmd == CMD_PREAB |-> preab_points_met);
+`endif
 
 endmodule
