@@ -377,6 +377,7 @@ module cml_mc
         .i_rst_n           (i_rst_n),
         .i_cfg             (cfg),
         .i_dfi_ready       (init_complete[s]),
+        .i_dfi_reset_n     (dfi_reset_n),
         .i_sw_cmd_valid    (sw_cmd_valid[s]),
         .i_sw_cmd          (sw_cmd[s]),
         .o_sw_cmd_done     (sw_cmd_done[s]),

@@ -522,20 +522,26 @@ module cml_mc_dfi
   end
 
   // INIT
+  // dfi_reset_n is registered like init_start, because the scheduler stops
+  // choosing commands in the cycle the register falls and the last one it
+  // chose is driven in the next.
+  logic dfi_reset_n_r;
   logic init_start_r;
   logic init_complete_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      dfi_reset_n_r   <= 1'b0;
       init_start_r    <= 1'b0;
       init_complete_r <= 1'b0;
     end else begin
+      dfi_reset_n_r   <= i_dfi_reset_n;
       init_start_r    <= i_init_start;
       init_complete_r <= i_dfi_init_complete;
     end
   end
 
-  assign o_dfi_reset_n    = i_dfi_reset_n;
+  assign o_dfi_reset_n    = dfi_reset_n_r;
   assign o_dfi_init_start = init_start_r;
   assign o_init_complete  = init_complete_r;
 
