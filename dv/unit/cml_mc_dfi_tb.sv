@@ -381,6 +381,7 @@ module cml_mc_dfi_tb;
   bit read_after_reset;  // a read in the first cycle after reset
   int unsigned stray_words;  // valid phases of a burst cut off by reset, still to send
   int unsigned strays_sent;
+  logic reset_n_last;
   logic init_start_last;
   logic init_complete_last;
 
@@ -719,6 +720,7 @@ module cml_mc_dfi_tb;
     end
     drive_phy();
 
+    reset_n_last       = first_after_reset ? 1'b0 : dfi_reset_n_in;
     init_start_last    = first_after_reset ? 1'b0 : init_start;
     init_complete_last = first_after_reset ? 1'b0 : dfi_init_complete;
     if ($urandom_range(15) == 0) init_start = !init_start;
@@ -768,7 +770,7 @@ module cml_mc_dfi_tb;
 
     check_read_out();
 
-    if (dfi_reset_n !== dfi_reset_n_in) fail("dfi_reset_n does not follow its control");
+    if (dfi_reset_n !== reset_n_last) fail("dfi_reset_n is not its control one cycle late");
     if (dfi_init_start !== init_start_last)
       fail("dfi_init_start is not its control one cycle late");
     if (init_complete !== init_complete_last) fail("init complete is not the PHY's one cycle late");
@@ -778,8 +780,9 @@ module cml_mc_dfi_tb;
   // In the last reset cycle every register has seen at least two reset edges.
   function automatic void check_in_reset();
     if (dfi_cs_n !== '1 || dfi_wrdata_en !== '0 || dfi_rddata_en !== '0 || rd_beat_valid !== 0
-        || mrr_valid !== 0 || dfi_init_start !== 0 || init_complete !== 0 || ecc_event.valid !== 0
-        || alert !== 0 || upd_req !== 0 || dfi_phyupd_ack !== 0 || dfi_ctrlupd_req !== 0) begin
+        || mrr_valid !== 0 || dfi_reset_n !== 0 || dfi_init_start !== 0 || init_complete !== 0
+        || ecc_event.valid !== 0 || alert !== 0 || upd_req !== 0 || dfi_phyupd_ack !== 0
+        || dfi_ctrlupd_req !== 0) begin
       fail("outputs active in reset");
     end
   endfunction
@@ -993,6 +996,7 @@ module cml_mc_dfi_tb;
     dfi_reset_n_in     = 1'b0;
     init_start         = 1'b0;
     dfi_init_complete  = 1'b0;
+    reset_n_last       = 1'b0;
     init_start_last    = 1'b0;
     init_complete_last = 1'b0;
     commands_on        = 0;

@@ -26,6 +26,7 @@ module cml_mc_sched_tb;
   // DUT
   mc_cfg_t                  cfg;
   logic                     dfi_ready;
+  logic                     dfi_reset_n;
   logic                     sw_cmd_valid;
   sw_cmd_t                  sw_cmd;
   logic                     sw_cmd_done;
@@ -63,6 +64,7 @@ module cml_mc_sched_tb;
       .i_rst_n           (rst_n),
       .i_cfg             (cfg),
       .i_dfi_ready       (dfi_ready),
+      .i_dfi_reset_n     (dfi_reset_n),
       .i_sw_cmd_valid    (sw_cmd_valid),
       .i_sw_cmd          (sw_cmd),
       .o_sw_cmd_done     (sw_cmd_done),
@@ -364,6 +366,7 @@ module cml_mc_sched_tb;
   longint t_rd[DBANKS];
   longint t_wr[DBANKS];
   longint t_idle[DBANKS];  // precharge complete, ACT and REF allowed
+  longint t_auto_pre[DBANKS];  // precharge point of the last RDA or WRA
   longint t_act_group[BANK_GROUPS];
   longint t_rd_group[BANK_GROUPS];
   longint t_wr_group[BANK_GROUPS];
@@ -386,6 +389,7 @@ module cml_mc_sched_tb;
       t_rd[b]        = NEVER;
       t_wr[b]        = NEVER;
       t_idle[b]      = NEVER;
+      t_auto_pre[b]  = NEVER;
     end
     for (int g = 0; g < BANK_GROUPS; g++) begin
       t_act_group[g] = NEVER;
@@ -480,8 +484,9 @@ module cml_mc_sched_tb;
         t_rd_group[g] = t;
         t_rd[b]       = t;
         if (command.cmd == CMD_RDA) begin
-          bank_open[b] = 1'b0;
-          t_idle[b]    = later(t + tm.t_rtp, t_act[b] + tm.t_ras) + tm.t_rp;
+          bank_open[b]  = 1'b0;
+          t_auto_pre[b] = later(t + tm.t_rtp, t_act[b] + tm.t_ras);
+          t_idle[b]     = t_auto_pre[b] + tm.t_rp;
         end
       end
       CMD_WR, CMD_WRA: begin
@@ -497,8 +502,9 @@ module cml_mc_sched_tb;
         t_wr_group[g] = t;
         t_wr[b]       = t;
         if (command.cmd == CMD_WRA) begin
-          bank_open[b] = 1'b0;
-          t_idle[b]    = later(t + tm.cwl + BURST_NCK + tm.t_wr, t_act[b] + tm.t_ras) + tm.t_rp;
+          bank_open[b]  = 1'b0;
+          t_auto_pre[b] = later(t + tm.cwl + BURST_NCK + tm.t_wr, t_act[b] + tm.t_ras);
+          t_idle[b]     = t_auto_pre[b] + tm.t_rp;
         end
       end
       CMD_PRE: begin
@@ -508,8 +514,10 @@ module cml_mc_sched_tb;
         t_idle[b]    = t + tm.t_rp;
       end
       CMD_PREAB: begin
+        // a bank closed by RDA or WRA is still open until its precharge point
         for (int c = 0; c < DBANKS; c++) begin
           if (bank_open[c]) close_rules(c, t, "PREAB");
+          rule(t >= t_auto_pre[c], "PREAB before the auto-precharge of a bank", t);
           bank_open[c] = 1'b0;
           if (t + tm.t_rp > t_idle[c]) t_idle[c] = t + tm.t_rp;
         end
@@ -699,6 +707,7 @@ module cml_mc_sched_tb;
   sw_cmd_t                  sw_cmd_r;
   bit                       sw_valid_r = 1'b0;
   bit                       dfi_ready_r = 1'b0;
+  bit                       dfi_reset_r = 1'b0;
   bit                       adaptive_r = 1'b0;
 
   always @(posedge clk) begin
@@ -710,12 +719,15 @@ module cml_mc_sched_tb;
     q_issue_t rd_issue_now;
     q_issue_t wr_issue_now;
     bit       write_mode_now;
+    bit       dram_ready;
 
+    dram_ready = dfi_ready && dfi_reset_n;
     if (!rst_n) begin
       expect_r   = '{queue: 1'b0, none: 1'b1, cmd: CMD_NONE, addr: '0, tag: '0, host_read: 1'b0};
       event_r    = '0;
       host_ok_r  = 1'b0;
       sw_valid_r = 1'b0;
+      dfi_reset_r = 1'b0;
       ret_free <= 1'b0;
     end else begin
       // COMMAND OF THE LAST CYCLE
@@ -727,6 +739,7 @@ module cml_mc_sched_tb;
         end
         phase_seen[cmd.phase]++;
         if (last_reserve) after_reserve++;
+        if (!dfi_reset_r) fail($sformatf("%s driven while dfi_reset_n is low", cmd.cmd.name()));
         check_command(cmd, t + TIME_BASE);
       end
       last_reserve = (cmd.cmd != CMD_NONE) && cmd_two_clocks(cmd.cmd) && cmd.phase == 2'd3;
@@ -832,10 +845,10 @@ module cml_mc_sched_tb;
         owed_end.push_back(0);
       end
       if (owed_end.size() > 4) void'(owed_end.pop_front());
-      if (cfg.refresh_enable && cfg.normal_mode && dfi_ready && refresh_start < 0) begin
+      if (cfg.refresh_enable && cfg.normal_mode && dram_ready && refresh_start < 0) begin
         refresh_start = longint'(cycle) * PHASES;
       end
-      if (!(cfg.refresh_enable && dfi_ready)) begin
+      if (!(cfg.refresh_enable && dram_ready)) begin
         refresh_start = -1;
         refreshes     = 0;
       end
@@ -861,8 +874,12 @@ module cml_mc_sched_tb;
         if (!upd_prev) fail("update grant without a request in the cycle before");
         if (cmd.cmd != CMD_NONE)
           fail($sformatf("%s placed during an update window", cmd.cmd.name()));
-        for (int b = 0; b < DBANKS; b++)
-        if (bank_open[b]) fail("bank open during an update window");
+        for (int b = 0; b < DBANKS; b++) begin
+          if (bank_open[b]) fail("bank open during an update window");
+          if (t_auto_pre[b] > longint'(cycle - 1) * PHASES + TIME_BASE) begin
+            fail($sformatf("bank %0d waits for its auto-precharge during an update window", b));
+          end
+        end
         if (abo_active) abo_deadline++;
       end
       if (upd_grant && !grant_prev) begin
@@ -930,7 +947,7 @@ module cml_mc_sched_tb;
       // MODE
       if (write_mode != exp_write)
         fail($sformatf("write mode %0d, expected %0d", write_mode, exp_write));
-      if (!dfi_ready) exp_drain = 1'b0;
+      if (!dram_ready) exp_drain = 1'b0;
       else if (exp_drain) begin
         if (rdq_over_age) begin
           exp_drain = 1'b0;
@@ -943,12 +960,12 @@ module cml_mc_sched_tb;
         exp_drain = 1'b1;
         drain_enter++;
       end
-      exp_write  = exp_drain || (dfi_ready && !rdq_host_waiting && wrq_count != '0);
+      exp_write  = exp_drain || (dram_ready && !rdq_host_waiting && wrq_count != '0);
 
       // DECISION OF THIS CYCLE
       expect_now = '{queue: 1'b0, none: 1'b0, cmd: CMD_NONE, addr: '0, tag: '0, host_read: 1'b0};
       if (rdq_issue.valid && wrq_issue.valid) fail("both queues issued");
-      if ((rdq_issue.valid || wrq_issue.valid) && !host_ok_r) begin
+      if ((rdq_issue.valid || wrq_issue.valid) && !(host_ok_r && dfi_reset_n)) begin
         fail("queue command before the DFI is ready");
       end
       if (rdq_issue.valid) begin
@@ -1000,10 +1017,12 @@ module cml_mc_sched_tb;
       event_r       = bank_event;
       hit_pending_r = rdq_hit_pending | wrq_hit_pending;
       adaptive_r    = cfg.adaptive_page;
-      host_ok_r     = dfi_ready;
+      host_ok_r     = dram_ready;
       sw_cmd_r      = sw_cmd;
       sw_valid_r    = sw_cmd_valid && !sw_cmd_done;
-      dfi_ready_r   = dfi_ready;
+      dfi_ready_r   = dram_ready;
+      // the DFI unit drives dfi_reset_n one cycle late
+      dfi_reset_r   = dfi_reset_n;
       waiting_r.push_back(rdq_host_waiting);
       if (waiting_r.size() > 4) void'(waiting_r.pop_front());
       ret_free_now   = ret_free;
@@ -1255,6 +1274,154 @@ module cml_mc_sched_tb;
     @(negedge clk);
     cfg.adaptive_page = 1'b1;
     $display("init mode: %0d software commands done", sw_done_count);
+  endtask
+
+  // SOFTWARE COMMAND IN DRAM RESET
+  // Init mode, DFI init complete, dfi_reset_n cleared. An MRW written then and
+  // a queued read must wait with the slot busy until dfi_reset_n is set again.
+  task automatic check_dram_reset();
+    int reads_before;
+    int done_before;
+    int start;
+    settle("DRAM reset", 2000);
+    @(negedge clk);
+    cfg.normal_mode = 1'b0;
+    dfi_reset_n     = 1'b0;
+    wait_cycles(4);
+    reads_before = reads_done;
+    done_before  = sw_done_count;
+    void'(push_read('{bank: 5'd12, row: 16'h0461, col: 7'd2}, 1'b0));
+    sw_cmd_valid = 1'b1;
+    sw_cmd       = '{cmd: CMD_MRW, mr_addr: 8'h21, op: 8'h5a};
+    for (int i = 0; i < 40; i++) begin
+      @(negedge clk);
+      if (sw_cmd_done || sw_done_count != done_before) fail("MRW placed while dfi_reset_n was low");
+    end
+    if (reads_done != reads_before) fail("read served while dfi_reset_n was low");
+    dfi_reset_n = 1'b1;
+    start       = cycle;
+    while (!sw_cmd_done) begin
+      @(negedge clk);
+      if (cycle - start > 40) fail("MRW not placed after dfi_reset_n was set");
+    end
+    sw_cmd_valid = 1'b0;
+    $display("DRAM reset: MRW and read held for 40 cycles, MRW on the DFI %0d cycles after the set",
+             cycle - 1 - start);
+    settle("after DRAM reset", 200);
+    if (reads_done != reads_before + 1) fail("read not served after dfi_reset_n was set");
+    @(negedge clk);
+    cfg.normal_mode = 1'b1;
+  endtask
+
+  // AUTO-PRECHARGE BEFORE A PREAB OR AN UPDATE WINDOW
+  // A bank closed by RDA or WRA is open until its precharge point. A software
+  // PREAB, the PREAB of a refresh and an update grant that fall due within tRAS
+  // of the ACT or within write recovery must wait for that point, which the
+  // checker holds.
+  function automatic bit command_seen(input dram_cmd_e command, input dbank_t bank);
+    if (cmd.cmd != command) return 1'b0;
+    if (!(command inside {CMD_ACT, CMD_RD, CMD_RDA, CMD_WR, CMD_WRA, CMD_PRE})) return 1'b1;
+    return cmd.addr.bank == bank;
+  endfunction
+
+  task automatic wait_command(input dram_cmd_e command, input dbank_t bank, input int limit,
+                              output longint nck);
+    int start;
+    bit seen;
+    start = cycle;
+    seen  = 1'b0;
+    while (!seen) begin
+      @(negedge clk);
+      if (cycle - start > limit) fail($sformatf("no %s to bank %0d", command.name(), bank));
+      seen = command_seen(command, bank);
+    end
+    nck = longint'(cycle - 1) * PHASES + longint'(cmd.phase);
+  endtask
+
+  task automatic check_auto_precharge();
+    longint t_open;
+    longint t_close;
+    longint point;
+    longint t_due;
+    longint t_done;
+    longint tick;
+    int     dummy;
+    int     start;
+
+    // software PREAB right after an RDA
+    settle("auto-precharge", 2000);
+    wait_cycles(60);
+    @(negedge clk);
+    void'(push_read('{bank: 5'd6, row: 16'h0510, col: 7'd3}, 1'b0));
+    wait_command(CMD_ACT, 5'd6, 20, t_open);
+    wait_command(CMD_RDA, 5'd6, 40, t_close);
+    point        = later(t_close + tm.t_rtp, t_open + tm.t_ras);
+    t_due        = longint'(cycle) * PHASES;
+    sw_cmd_valid = 1'b1;
+    sw_cmd       = '{cmd: CMD_PREAB, mr_addr: '0, op: '0};
+    wait_command(CMD_PREAB, '0, 60, t_done);
+    sw_cmd_valid = 1'b0;
+    $display("software PREAB: due at ACT + %0d nCK, placed at ACT + %0d, precharge point ACT + %0d",
+             t_due - t_open, t_done - t_open, point - t_open);
+    if (t_due >= point) fail("software PREAB case not built");
+
+    // refresh PREAB right after an RDA, with another bank open. A write entry
+    // that never completes keeps bank 9 open and out of the idle precharge.
+    settle("auto-precharge", 2000);
+    @(negedge clk);
+    dummy = free_wr_slot();
+    wrq[dummy] = '{
+        valid: 1'b1,
+        addr: '{bank: 5'd9, row: 16'h0620, col: 7'd1},
+        rmw_wait: 1'b1,
+        rmw_ready_at: 0,
+        born: cycle,
+        seq: next_seq
+    };
+    next_seq++;
+    void'(push_read('{bank: 5'd9, row: 16'h0620, col: 7'd2}, 1'b0));
+    wait_command(CMD_RD, 5'd9, 40, t_done);
+    cfg.refresh_enable = 1'b1;
+    wait_cycles(3);
+    if (refresh_start < 0) fail("refresh clock not started");
+    tick = refresh_start + (ticks_before(longint'(cycle) * PHASES) + 1) * longint'(tm.t_refi);
+    while (longint'(cycle + 1) * PHASES < tick) @(negedge clk);
+    void'(push_read('{bank: 5'd14, row: 16'h0730, col: 7'd4}, 1'b0));
+    wait_command(CMD_ACT, 5'd14, 20, t_open);
+    wait_command(CMD_RDA, 5'd14, 40, t_close);
+    point = later(t_close + tm.t_rtp, t_open + tm.t_ras);
+    wait_command(CMD_PREAB, '0, 60, t_done);
+    wait_command(CMD_REFAB, '0, 60, t_due);
+    $display("refresh PREAB: tick at ACT + %0d nCK, placed at ACT + %0d, precharge point ACT + %0d",
+             tick - t_open, t_done - t_open, point - t_open);
+    if (tick >= point || t_done < t_close) fail("refresh PREAB case not built");
+    @(negedge clk);
+    cfg.refresh_enable = 1'b0;
+    wrq[dummy].valid   = 1'b0;
+
+    // PHY update request right after a WRA
+    settle("auto-precharge", 2000);
+    wait_cycles(60);
+    @(negedge clk);
+    void'(push_write('{bank: 5'd21, row: 16'h0840, col: 7'd5}, 1'b0));
+    wait_command(CMD_ACT, 5'd21, 200, t_open);
+    wait_command(CMD_WRA, 5'd21, 40, t_close);
+    point       = later(t_close + tm.cwl + BURST_NCK + tm.t_wr, t_open + tm.t_ras);
+    t_due       = longint'(cycle) * PHASES;
+    upd_min     = 4;
+    upd_max     = 8;
+    upd_request = 1'b1;
+    start       = cycle;
+    while (!upd_grant) begin
+      @(negedge clk);
+      if (cycle - start > 200) fail("update after a WRA not granted");
+    end
+    t_done = longint'(cycle - 1) * PHASES;
+    for (int i = 0; i < 200 && upd_req; i++) @(negedge clk);
+    $display("update grant: requested at WRA + %0d nCK, granted at WRA + %0d, point WRA + %0d",
+             t_due - t_close, t_done - t_close, point - t_close);
+    if (t_due >= point) fail("update after a WRA case not built");
+    settle("auto-precharge", 2000);
   endtask
 
   // IDLE READ LATENCY
@@ -1674,6 +1841,7 @@ module cml_mc_sched_tb;
     void'($urandom(seed));
     rst_n        = 1'b0;
     dfi_ready    = 1'b0;
+    dfi_reset_n  = 1'b1;
     sw_cmd_valid = 1'b0;
     sw_cmd       = '{cmd: CMD_NOP, mr_addr: '0, op: '0};
     default_config();
@@ -1686,7 +1854,9 @@ module cml_mc_sched_tb;
     rst_n = 1'b1;
 
     check_init_mode();
+    check_dram_reset();
     check_idle_latency();
+    check_auto_precharge();
 
     @(negedge clk);
     cfg.refresh_enable = 1'b1;
