@@ -120,15 +120,20 @@ Commands and DFI
   scheduler never places a command there, and the DFI unit drives the second clock there.
 - Read tags travel with RD, RDA and MRR commands. The DFI unit queues them in command order,
   with the read's DRAM address, and attaches each to the data it captures.
+- The scheduler takes ``dfi_reset_n`` of ``DFI_CTRL`` from the register unit and DFI init
+  complete from its DFI unit, and it chooses no command in a cycle in which ``dfi_reset_n`` is
+  low. The DFI unit drives ``o_dfi_reset_n`` one cycle after the register, so every command
+  reaches the DFI with ``o_dfi_reset_n`` high.
 
 Update windows and alerts
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
 - ``o_upd_req`` from the DFI unit asks its scheduler for a quiet window, for a PHY update or
   a controller update. ``o_upd_grant`` is registered in the scheduler. While it is high every
-  bank is closed and no command issues. The scheduler raises it once the refreshes and
-  back-off RFMs owed before a window have issued (design-review row MC9), keeps it while the
-  request stays high, and drops it in the cycle after the request falls.
+  bank is closed, with any auto-precharge past its precharge point, and no command issues. The
+  scheduler raises it once the refreshes and back-off RFMs owed before a window have issued
+  (design-review row MC9), keeps it while the request stays high, and drops it in the cycle
+  after the request falls.
 - ``o_refresh_gap`` from the scheduler is high while the tRFC or tRFMab of an all-bank
   command runs. A controller update starts only in such a gap.
 - ``o_alert`` from the DFI unit is any phase of ``dfi_alert_n`` low, registered once. The
@@ -407,8 +412,8 @@ An entry is eligible when every condition below holds:
 - A forwarded or error read needs no flag and is picked as ``NEED_CAS`` with ``no_dram`` set.
   A forwarded read also waits for ``i_wrq_data_ready`` of its write queue entry.
 - A host read needs ``i_write_mode`` low, ``i_slot_free`` high and no dependency.
-- A row hit that needs DRAM has no older entry of the same bank, needing DRAM, at or past the
-  age limit.
+- A row hit that needs DRAM has no older entry of the same bank that needs DRAM, is at or past
+  the age limit and waits for no older read of its ID.
 - The scrub read needs ``i_write_mode`` low. It needs no return line, because its data goes to
   the scrub unit.
 
@@ -419,6 +424,14 @@ or past the limit go first, then row hits and reads that need no DRAM, then the 
 entry of the first class that is not empty is picked. The scrub read comes after all of them, so
 it is picked only when no other entry is eligible. It never counts as at or past the limit,
 because that would end drains and hold back row hits on its behalf.
+
+An entry that waits for an older read of its ID holds back no row hit, even at or past the
+limit. The read it waits for can be a forwarded read whose write queue entry waits for its merge
+read, and that merge read can be a row hit in the same bank. If the waiting entry held the bank,
+the three would wait on each other, while a younger read of a third row past the limit kept
+closing the merge read's row. The entry starts to hold its bank in the cycle after the read it
+waits for issues. That read is older, so it is served first in any case, and the bound on a
+read's wait keeps its terms.
 
 We keep the path from the ready flags to ``o_pick`` shallow. The class of each entry and the
 age triangle come from registers, and the precedence between every two entries is settled
@@ -484,11 +497,19 @@ old. It checks the whole pick, the status outputs, ``o_ret_alloc`` and the copy 
 Each phase ends with a drain in which every pushed read must be served exactly once. Directed
 tests cover a pick in the cycle after a push into an idle queue, write mode with a host read and
 a read-modify-write read, a scrub read behind a host read and held through write mode, a scrub
-offer refused in a host push cycle, a row-hit stream behind an older read of another row, and
-reset in traffic followed by a push in the first cycle after reset. The run fails unless the
-scrub read was picked, held by another eligible read, held by write mode and refused on a host
-push at least once each. In the row-hit stream every flag is
-ready and the age limit is 24, and the older read must be served within 30 cycles of its push.
+offer refused in a host push cycle, a row-hit stream behind an older read of another row, a
+merge read behind a read that waits for its ID, and reset in traffic followed by a push in the
+first cycle after reset. The run fails unless the scrub read was picked, held by another
+eligible read, held by write mode and refused on a host push at least once each, and unless a
+row hit went ahead of an older read past the limit that waited for its ID. In the row-hit stream
+every flag is ready and the age limit is 24, and the older read must be served within 30 cycles
+of its push.
+
+The merge read case sets the age limit to 8 and opens bank 10 on the line's row. It pushes a
+forwarded read of ID 4 whose write queue entry has no data ready, a read of ID 4 to another row
+of bank 10, the merge read of that entry and a read of another ID to a third row of bank 10.
+Once all four are past the limit, the pick must be the merge read's CAS. When the entry's data
+is then made ready, the three host reads must be served within 20 cycles.
 
 .. list-table::
    :header-rows: 1
@@ -499,13 +520,13 @@ ready and the age limit is 24, and the older read must be served within 30 cycle
      - Row-hit stream wait
      - Result
    * - 1
-     - 80,825
-     - 9,351
+     - 80,830
+     - 9,400
      - 28 cycles
      - PASS
    * - 2
-     - 80,793
-     - 8,638
+     - 80,823
+     - 9,299
      - 28 cycles
      - PASS
 
@@ -653,7 +674,10 @@ Scheduler view
   and ``i_open_row`` together with the bank event of that cycle, and follow ``i_bank_event``
   after that.
 - The age of an entry is the number of cycles since its write was taken, saturating at 4095.
-  A complete, unissued entry whose age is at least ``cfg.age_limit`` is old.
+  A complete, unissued entry whose age is at least ``cfg.age_limit`` is old. An entry that
+  waits for its merge read or for a line write in front of the RAM is never old, so it holds
+  back no other write. It becomes old in the first cycle it is complete, because its age counts
+  from intake.
 - An entry is complete when ``o_data_ready`` is high and it has not issued. Because
   ``o_data_ready`` is low while a line write of the entry waits in front of the RAM, a WR never
   reads its line ahead of a merge taken earlier.
@@ -801,13 +825,21 @@ RD and WR include RDA and WRA. A few choices are stricter than the timing table:
   tRC after the last ACT. RFMSB waits for it on the eight banks of its BA, and a REFAB after
   an RFMSB waits for tRFMsb on those banks.
 
+A bank closed by RDA or WRA stays open in the DRAM until its precharge point, the later of the
+access rule (tRTP, or CWL + 8 + tWR) and ACT + tRAS. Its bank PRE counter runs to exactly that
+point, so PREAB waits for the bank PRE counter of every bank, open or closed, and the update
+grant waits until every bank PRE counter has run out. The bank ACT counter holds tRP beyond
+the point, which ACT, REFAB, the RFMs, MRW, MRR and MPC wait for.
+
 The counters are 11 bits wide. The longest rule is WRA to ACT, 3 + 255 + 8 + 255 + 255 nCK.
 
 The ready flags are registered at the end of each cycle from the next counter values and the
 present open state, so ``o_can_act``, ``o_can_pre``, ``o_can_rd`` and ``o_can_wr`` come straight
-from registers. Because a command reaches the counters one cycle late, the counter arithmetic
-stays off the path from a queue pick to ``o_cmd``. The flags registered together with a command
-are instead held low for every command that shares a rule with it, by a decode of that command:
+from registers. The PREAB readiness over all 32 banks and the flag that every bank PRE counter
+has run out are registered the same way. Because a command reaches the counters one cycle late,
+the counter arithmetic stays off the path from a queue pick to ``o_cmd``. The flags registered
+together with a command are instead held low for every command that shares a rule with it, by
+a decode of that command:
 
 .. list-table::
    :header-rows: 1
@@ -825,12 +857,13 @@ are instead held low for every command that shares a rule with it, by a decode o
    * - NOP
      - none
 
-The readiness of our own commands (PREAB, REFAB, RFM, PRE, MRW, MRR, MPC and NOP) is held the
-same way for one cycle after any command but NOP. Each rule behind this table is at least 8 nCK
-at the DDR5-3200 defaults, so the hold costs no cycle there. With shorter register values (tRRD_S
-below 8 nCK, for example) a command can start one cycle later than the rule allows. The
-earliest phase of each command in each bank is registered with the flags, and after a queue
-pick the phase is a 32-to-1 mux of these.
+The readiness of our own commands (PREAB, REFAB, RFM, PRE, MRW, MRR, MPC and NOP) is held the same
+way for one cycle after any command but NOP, and the flag that every bank PRE counter has run out
+is held low for one cycle after an RDA or WRA. Each rule behind this table is at least 8 nCK at the
+DDR5-3200 defaults, so the hold costs no cycle there. With shorter register values (tRRD_S below
+8 nCK, for example) a command can start one cycle later than the rule allows. The earliest phase of
+each command in each bank is registered with the flags, and after a queue pick the phase is a
+32-to-1 mux of these.
 
 The read queue's pick is used in the cycle in which it is made, which the 3-cycle idle read
 needs. The write queue's pick is registered in ``cml_mc_wrq_pick`` and offered in the next
@@ -853,7 +886,8 @@ The order in each cycle is:
 2. A back-off RFMAB, or the PREAB before it.
 3. A refresh owed at the postponement limit, or one that an update request still needs, or the
    PREAB before it.
-4. The update grant once every bank is closed, or the PREAB before it.
+4. The update grant once every bank is closed and past its precharge point, or the PREAB
+   before it.
 5. An RFM forced by a bank at RAAMMT, or the PREAB or PRE that closes its banks.
 6. A software command, or the PREAB that must close the banks before it. In normal mode it
    waits while ``i_rdq_over_age`` is high, and it is kept in its slot until it can go.
@@ -877,6 +911,11 @@ pushing the PREAB back. Reads that need no DRAM (``no_dram``) still issue. A rea
 limit lifts the hold of a software command, so the queues can serve it. A read at its age
 limit then waits for at most the software command already placed, and a loop of software
 commands cannot push a refresh past the limit.
+
+The DFI is ready when DFI init is complete and ``i_dfi_reset_n`` is high. A command is chosen
+only in a cycle in which ``i_dfi_reset_n`` is high and the DFI was ready in the cycle before,
+whether it comes from a queue, from software, or from refresh, refresh management, a back-off
+or an update.
 
 Queue commands are taken whenever the DFI is ready, whatever ``normal_mode`` is. The host stops
 taking requests when normal mode is left, and the scheduler drains what was accepted. A host
@@ -919,10 +958,10 @@ The tREFI clock counts DRAM clocks and keeps the remainder of each interval. It 
 first cycle in which ``refresh_enable`` and ``normal_mode`` are both set, and the first REFAB
 falls due ``t_refi`` nCK after the first clock of that cycle. It then runs while
 ``refresh_enable`` is set and the DFI is ready, also after normal mode is left, so queued
-requests drain with the DRAM refreshed. Clearing ``refresh_enable`` or losing the DFI stops it,
-and it starts again with the next cycle of normal mode with refresh enabled. We stop it on a DFI
-loss because software must initialize the DRAM again after one, and software owns refresh
-while it does.
+requests drain with the DRAM refreshed. Clearing ``refresh_enable``, clearing ``dfi_reset_n`` or
+losing DFI init stops it, and it starts again with the next cycle of normal mode with refresh
+enabled. We stop it when the DFI is no longer ready because software must initialize the DRAM
+again after that, and software owns refresh while it does.
 
 Each interval adds one owed refresh, and each REFAB takes one away, from hardware or software.
 The rules hold the count between -4 and 4. The 4-bit counter saturates at -4 and at 7 instead
@@ -978,7 +1017,9 @@ Update windows
 ``i_upd_req`` from the DFI unit holds the queues from the next cycle. When it rises with three or
 more refreshes owed, one refresh (two at four owed) is due before the grant, and ticks during
 the wait add none. The scheduler then closes the banks with PREAB and raises ``o_upd_grant`` in
-the cycle after the one in which every bank is closed and no command is chosen. While the grant
+the cycle after the one in which every bank is closed, every bank PRE counter has run out and no
+command is chosen. A bank closed by RDA or WRA therefore holds the grant until its precharge
+point. The PREAB of an update waits for the DFI like every other command. While the grant
 is high nothing is chosen. The grant falls in the cycle after ``i_upd_req`` falls, and commands
 are chosen again from that cycle on.
 
@@ -998,9 +1039,11 @@ that cycle, because the scheduler ignores it only in that cycle. MRW, MRR, MPC a
 every bank closed, so the scheduler places a PREAB of its own first when a bank is open, which
 also covers a host ACT between a software PREAB and the command. The PREAB is placed again
 when a read at its age limit has opened a bank in the meantime. MRR carries the tag
-``RD_MRR``. Commands other than NOP wait for ``i_dfi_ready``. A NOP respects tRFC, tMRD and
-tMRR, and before DFI init it completes without reaching the DFI, so the slot can always be
-cleared. A command code outside the software set is placed as NOP.
+``RD_MRR``. Commands other than NOP wait for the DFI to be ready, so a command written while
+``dfi_reset_n`` is clear stays in its slot with ``SW_STATUS.busy`` set until it is set again and
+DFI init is complete. A NOP respects tRFC, tMRD and tMRR, and while the DFI is not ready it
+completes without reaching the DFI, so the slot can always be cleared. A command code outside
+the software set is placed as NOP.
 
 Return lines
 ~~~~~~~~~~~~
@@ -1022,11 +1065,13 @@ of wrapping, that no software command is placed while a refresh is at the limit 
 its age limit in normal mode, that a wanted refresh stops DRAM commands of the queues from the
 next cycle, that only one queue issues in a cycle, and that ``o_sw_cmd_done`` is a single-cycle
 pulse. For the second half it asserts that RFMAB goes with every bank closed and RFMSB with the
-banks of its BA closed, that no command is chosen and no bank is open while the grant is high,
-that the grant falls after the request, that no grant is decided with a back-off RFM owed or
-four refreshes owed, that no ACT is chosen after a back-off deadline with RFMs owed, and that no
-ACT goes to a bank at RAAMMT. ``cml_mc_sched_rfm`` asserts that an ACT on ``o_cmd`` finds its
-bank below ``raammt``.
+banks of its BA closed, that no command is chosen while the grant is high and no bank is open
+or waits for its precharge point then, that no command is chosen while ``i_dfi_reset_n`` is
+low, that the grant falls after the request, that no grant is decided with a back-off RFM owed
+or four refreshes owed, that no ACT is chosen after a back-off deadline with RFMs owed, and that
+no ACT goes to a bank at RAAMMT. ``cml_mc_sched_rfm`` asserts that an ACT on ``o_cmd`` finds its
+bank below ``raammt``, and ``cml_mc_sched_timing`` that a PREAB goes no earlier than the PRE
+counter of any bank allows.
 
 Unit test
 ~~~~~~~~~
@@ -1043,7 +1088,15 @@ and ``o_write_mode`` against its own model of the drain rules. It runs these pha
 - Init mode: a NOP before DFI init, an MRW and a queued read held until the DFI is ready, MRW,
   MPC, MRR, PREAB, REFAB and NOP at their spacing with the read served between them, and an
   MRW in normal mode with banks open.
+- DRAM reset: in init mode with DFI init complete, ``i_dfi_reset_n`` low, an MRW (MR 0x21,
+  operand 0x5A) and a queued read must stay unplaced for 40 cycles, and both must go once
+  ``i_dfi_reset_n`` is high again.
 - Idle read: the ACT must be registered in the cycle in which the read is first picked.
+- Auto-precharge: a software PREAB written in the cycle after an RDA (7 cycles after its ACT),
+  a refresh that falls due while the read waits for its RDA, with another bank kept open by a
+  write entry that never completes, and a PHY update request in the cycle after a WRA. The
+  PREABs and the grant must wait for the precharge point, and each case fails unless it fell
+  due before that point.
 - Random reads, full and partial writes and forwarded reads with the default timing over 32 and
   over 8 banks, then with odd timing values drawn from the seed, with both page policies and
   refresh on.
@@ -1077,7 +1130,11 @@ raises the next alert no sooner than the specification's spacing for refresh all
 the last RFMAB after cycle a + ``abo_window`` (extended by a running hold and by update windows,
 as the specification allows) and an ACT after cycle a + ``abo_window`` with RFMs owed. An
 update grant must follow a request, carry no command and no open bank, come within the
-specification's grant bound, and find at most three refreshes and no back-off RFM owed.
+specification's grant bound, and find at most three refreshes and no back-off RFM owed. The
+checker takes a bank closed by RDA or WRA as open until its precharge point, and fails a PREAB
+before that point and an update grant in a cycle that starts before it. It also fails every
+command on ``o_cmd`` in a cycle after one with ``i_dfi_reset_n`` low, since the DFI unit drives
+``dfi_reset_n`` one cycle late, and a queue issue in a cycle with ``i_dfi_reset_n`` low.
 ``o_refresh_gap`` is checked cycle by cycle against the REFAB and RFMAB on ``o_cmd``.
 
 The test fails if any phase, two-clock command in phase 3, drain exit of either kind, RDA or
@@ -1096,23 +1153,23 @@ WRA, read-modify-write read in write mode, postponed or pulled-in refresh was ne
      - Windows
      - Longest grant wait, PRAC off
    * - 1
-     - 25,344
-     - 21,360
-     - 164,091
-     - 232 cycles
-     - 255 (93)
+     - 23,037
+     - 21,265
+     - 168,528
+     - 247 cycles
+     - 245 (82)
      - 79
-     - 76
-     - 49 cycles
+     - 79
+     - 28 cycles
    * - 2
-     - 25,107
-     - 20,983
-     - 164,760
-     - 243 cycles
-     - 228 (94)
+     - 24,252
+     - 21,685
+     - 167,559
+     - 245 cycles
+     - 239 (92)
+     - 77
      - 73
-     - 83
-     - 52 cycles
+     - 58 cycles
 
 DFI unit
 --------
@@ -1194,8 +1251,8 @@ no longer.
 Init and updates
 ~~~~~~~~~~~~~~~~
 
-``o_dfi_reset_n`` is ``i_dfi_reset_n`` from the register block. ``o_dfi_init_start`` and
-``o_init_complete`` are ``i_init_start`` and ``i_dfi_init_complete`` registered once.
+``o_dfi_reset_n``, ``o_dfi_init_start`` and ``o_init_complete`` are ``i_dfi_reset_n``,
+``i_init_start`` and ``i_dfi_init_complete`` registered once.
 ``o_alert`` is the OR of the four low ``i_dfi_alert_n`` phases, registered once and passed on
 whatever ``prac_enable`` is. The scheduler gates it.
 
@@ -1281,14 +1338,15 @@ after its last valid phase. The phases are:
   36 and 64, with refresh gaps of 20 to 60 cycles at random.
 
 Throughout, ``dfi_alert_n`` phases go low at random and ``o_alert`` is checked against them one
-cycle later. Every decoded beat's ECC event is compared with the model's status, device and
-syndromes, the read's tag kind, DRAM address and beat, and a beat with only clean words must
-give no event. In every update window the testbench checks that no command, write data or
-read enable phase is driven and that the PHY has no read data left to return, that the
-acknowledge and the controller request never overlap, that the grant is high, that a PHY
-request reaches ``o_upd_req`` in the next cycle, that the acknowledge comes within three
-cycles of a granted, quiet bus, that a controller update starts no earlier than the interval
-after the last one and only after a refresh gap, and that it lasts ``ctrlupd_time`` cycles.
+cycle later, and so are ``o_dfi_reset_n``, ``o_dfi_init_start`` and ``o_init_complete`` against
+their inputs, which toggle at random. Every decoded beat's ECC event is compared with the model's
+status, device and syndromes, the read's tag kind, DRAM address and beat, and a beat with only
+clean words must give no event. In every update window the testbench checks that no command, write
+data or read enable phase is driven and that the PHY has no read data left to return, that the
+acknowledge and the controller request never overlap, that the grant is high, that a PHY request
+reaches ``o_upd_req`` in the next cycle, that the acknowledge comes within three cycles of a
+granted, quiet bus, that a controller update starts no earlier than the interval after the last one
+and only after a refresh gap, and that it lasts ``ctrlupd_time`` cycles.
 
 .. list-table::
    :header-rows: 1
