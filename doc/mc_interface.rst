@@ -392,7 +392,8 @@ Init handshake
 ~~~~~~~~~~~~~~
 
 ``o_dfi_init_start`` follows ``DFI_CTRL.init_start`` one cycle later, and ``STATUS`` shows
-``i_dfi_init_complete`` one cycle later. ``o_dfi_reset_n`` follows ``DFI_CTRL.dfi_reset_n``.
+``i_dfi_init_complete`` one cycle later. ``o_dfi_reset_n`` also follows ``DFI_CTRL.dfi_reset_n``
+one cycle later.
 
 Updates
 ~~~~~~~
@@ -980,9 +981,9 @@ Refresh
 The controller owes one REFab every ``t_refi`` DRAM clocks. The refresh clock starts in the
 first cycle in which normal mode and ``refresh_enable`` are both set, and then runs while
 ``refresh_enable`` is set and DFI init is complete, also after normal mode is left. If DFI
-init is lost it stops until normal mode starts again, because the DRAM must then be
-initialized again. For each refresh the controller closes every bank with PREab and issues
-REFab, and no other command reaches the subchannel for ``t_rfc``. It may postpone up to four
+init is lost or ``DFI_CTRL.dfi_reset_n`` is cleared, it stops until normal mode starts again,
+because the DRAM must then be initialized again. For each refresh the controller closes the
+open banks with PREab and issues REFab, and no other command reaches the subchannel for ``t_rfc``. It may postpone up to four
 owed refreshes while reads wait, and catches up on them when no read waits. It never owes more
 than four. A software REFab counts as a refresh. The testbench's refresh check starts in the
 first cycle in which ``STATUS`` shows normal mode.
@@ -993,7 +994,8 @@ Refresh management
 Each subchannel keeps a rolling accumulated ACT count (RAA) per bank, saturating at 1023. An
 ACT adds one to its bank. REFab takes ``raa_ref_dec`` from every bank, RFMab takes ``raaimt``
 from every bank, and RFMsb takes ``raaimt`` from bank BA of every bank group, none below zero.
-The counts start at zero when DFI init completes. With ``RFM_CTRL.rfm_enable`` set:
+The counts start at zero when DFI init completes, and are held at zero while DFI init is not
+complete or ``DFI_CTRL.dfi_reset_n`` is clear. With ``RFM_CTRL.rfm_enable`` set:
 
 - A bank whose count is at least ``raaimt`` gets an RFM (RFMsb of its BA, or RFMab with
   ``rfm_all``) in a cycle in which the scheduler has no other command, provided the banks that
@@ -2006,8 +2008,10 @@ Each subchannel has one command slot. A write to ``SW_CMD`` loads the slot of su
 the next cycle. The scheduler issues the command between host commands with its timing met
 (MRW, MRR and MPC only with every bank closed, so software closes the banks with PREab
 first). When it has issued, the slot becomes free and ``IRQ_STATUS.sw_done`` of the
-subchannel is set. A write to ``SW_CMD`` while the addressed slot is busy, or with ``cmd`` 6
-or 7, gets ``o_pslverr`` and changes nothing.
+subchannel is set. A command written while ``DFI_CTRL.dfi_reset_n`` is clear waits in its
+slot, with ``SW_STATUS.busy`` set, until it is set again, except a NOP, which then completes
+without reaching the DFI. A write to ``SW_CMD`` while the addressed slot is busy, or with
+``cmd`` 6 or 7, gets ``o_pslverr`` and changes nothing.
 
 Writing an MRR clears ``MRR_DATA[s].valid``. When the mode register value arrives, ``data``
 takes it and ``valid`` is set. Software must wait for ``valid`` before the next MRR of the
