@@ -15,6 +15,11 @@ Rows MC25 to MC30 are faults that the designers and the top-level tests found wh
 half (marking, scrub, refresh management, back-off and updates) was built. They were not found
 by a separate review, and the second half's plan has not had one.
 
+Rows MC31 to MC33 are faults found after the second half was built, by random top-level traffic
+at low age limits and with long row timings, and by checking the whole-subchannel commands and
+the DFI reset against the timing rules. Each fix was then given to a reviewer with no part in
+it, who worked cases through it.
+
 The last column names the test that checks the row, as named in the test list and described in
 the controller's test plan. A row is closed only when its test passes. Rows whose feature is
 not built in this release say so in the last column.
@@ -245,3 +250,34 @@ not built in this release say so in the last column.
      - The reset value is 512, and the specification states the acknowledge bound with and
        without PRAC.
      - ``dfi_updates``, ``mc9_update_limits``
+   * - MC31
+     - At AGE_LIMIT 32, a read of ID 4 past its age limit waits for an older read of ID 4 that
+       is served from a partial write, while that write's merge read goes to the same bank and
+       another row. The waiting read holds back the merge read's RD, and a third read past its
+       limit keeps closing the merge read's row. No RD or WR issues again.
+     - high
+     - A read that waits for an older read of its ID holds back no column command to its bank
+       until that read has issued. The write queue counts only complete entries as old, so it
+       has no such wait.
+     - ``age_forward_merge``, ``age_random``, ``long_timing_random``, unit ``cml_mc_rdq_tb``
+       (``check_merge_behind_id_wait``)
+   * - MC32
+     - A refresh falls due 8 nCK after an RDA and 34 nCK after its ACT, and its PREab goes out
+       before the bank's auto-precharge point (tRAS 52). Likewise a PHY update is acknowledged
+       48 nCK after a WRA, before its write recovery ends. The scheduler took a bank as closed
+       from its RDA or WRA.
+     - high
+     - PREab waits for the PRE readiness of every bank, open or closed by RDA or WRA, and the
+       update grant and the controller update request wait until every bank has passed its
+       precharge point.
+     - ``refresh_after_rda``, ``sw_preab_after_rda``, ``phy_update_after_wra``, unit
+       ``cml_mc_sched_tb``
+   * - MC33
+     - In init mode, ``DFI_CTRL`` is written to 0x2 (``dfi_reset_n`` low) and an MRW is then
+       written to ``SW_CMD``. The MRW is driven with ``o_dfi_reset_n`` low and its slot frees,
+       so the DRAM never sees it. Refresh and RFM read the same readiness.
+     - medium
+     - The scheduler chooses no command while ``DFI_CTRL.dfi_reset_n`` is clear, and
+       ``o_dfi_reset_n`` is registered once, so the last command chosen before the reset is
+       driven ahead of it.
+     - ``sw_command_dram_reset``, unit ``cml_mc_sched_tb``
