@@ -81,6 +81,8 @@ module cml_mc_rdq
   logic [RDQ_ENTRIES-1:0] over_nxt;
   logic [PAIRS-1:0] before_r;  // entry i older than entry j, for i < j
   logic [PAIRS-1:0] before_nxt;
+  logic [HOSTS-1:0] behind_fwd_r;  // younger than a forwarded read past the limit
+  logic [HOSTS-1:0] behind_fwd_nxt;
 
   // Host entries only
   mc_id_t id_r[HOSTS];
@@ -110,6 +112,8 @@ module cml_mc_rdq
   end
 
   // PUSH
+  logic     [      HOSTS-1:0] fwd_nxt;
+  logic     [      HOSTS-1:0] fwd_over_nxt;
   logic     [      HOSTS-1:0] host_free;
   logic     [      HOSTS-1:0] host_first;  // lowest free host entry
   rdq_idx_t                   host_slot;
@@ -213,6 +217,15 @@ module cml_mc_rdq
     // row hits, which would lift it above the lowest priority.
     over_nxt[SCRUB_ENTRY] = 1'b0;
 
+    // Forwarded reads past the limit
+    // While one waits, the kept entry counts as old. Its merge read is usually pushed after that
+    // read, and it would otherwise lose to every row hit of its bank until its own limit.
+    for (int unsigned e = 0; e < HOSTS; e++) begin
+      fwd_nxt[e] = (i_push && host_first[e]) ? i_push_fwd : fwd_r[e];
+    end
+    fwd_over_nxt = over_nxt[HOSTS-1:0] & fwd_nxt;
+    over_nxt[RMW_ENTRY] = over_nxt[RMW_ENTRY] || (valid_nxt[RMW_ENTRY] && fwd_over_nxt != '0);
+
     for (int unsigned e = 0; e < HOSTS; e++) begin
       if (push_vec[e]) begin
         tail_nxt[e]      = 1'b1;
@@ -230,25 +243,35 @@ module cml_mc_rdq
         else before_nxt[pair_index(i, j)] = before_r[pair_index(i, j)];
       end
     end
+
+    for (int unsigned j = 0; j < HOSTS; j++) begin
+      behind_fwd_nxt[j] = 1'b0;
+      for (int unsigned f = 0; f < HOSTS; f++) begin
+        if (f < j && fwd_over_nxt[f] && before_nxt[pair_index(f, j)]) behind_fwd_nxt[j] = 1'b1;
+        if (f > j && fwd_over_nxt[f] && !before_nxt[pair_index(j, f)]) behind_fwd_nxt[j] = 1'b1;
+      end
+    end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      valid_r     <= '0;
-      hit_r       <= '0;
-      before_r    <= '0;
-      tail_r      <= '0;
-      dep_valid_r <= '0;
-      age_r       <= '{default: '0};
-      over_r      <= '0;
+      valid_r      <= '0;
+      hit_r        <= '0;
+      before_r     <= '0;
+      tail_r       <= '0;
+      dep_valid_r  <= '0;
+      age_r        <= '{default: '0};
+      over_r       <= '0;
+      behind_fwd_r <= '0;
     end else begin
-      valid_r     <= valid_nxt;
-      hit_r       <= hit_nxt;
-      before_r    <= before_nxt;
-      tail_r      <= tail_nxt;
-      dep_valid_r <= dep_valid_nxt;
-      age_r       <= age_nxt;
-      over_r      <= over_nxt;
+      valid_r      <= valid_nxt;
+      hit_r        <= hit_nxt;
+      before_r     <= before_nxt;
+      tail_r       <= tail_nxt;
+      dep_valid_r  <= dep_valid_nxt;
+      age_r        <= age_nxt;
+      over_r       <= over_nxt;
+      behind_fwd_r <= behind_fwd_nxt;
     end
   end
 
@@ -292,6 +315,19 @@ module cml_mc_rdq
     cas_class   = hit_r | no_dram;
   end
 
+  // Order between entries
+  // The kept entry is placed ahead of every host entry younger than a waiting forwarded read
+  // past the limit. It is old then, so this only moves it within the old class.
+  logic [RDQ_ENTRIES-1:0] ahead[RDQ_ENTRIES];  // [i][j]: i ahead of j in the age order
+
+  always_comb begin
+    for (int unsigned i = 0; i < RDQ_ENTRIES; i++) ahead[i] = older[i];
+    for (int unsigned j = 0; j < HOSTS; j++) begin
+      ahead[RMW_ENTRY][j] = older[RMW_ENTRY][j] || behind_fwd_r[j];
+      ahead[j][RMW_ENTRY] = older[j][RMW_ENTRY] && !behind_fwd_r[j];
+    end
+  end
+
   // Same-bank pairs
   // An older entry past the age limit holds back every younger CAS to its bank, which keeps a
   // row-hit stream from starving it. An entry that waits for an older read of its ID holds back
@@ -306,8 +342,8 @@ module cml_mc_rdq
     for (int unsigned i = 0; i < RDQ_ENTRIES; i++) begin
       for (int unsigned j = i + 1; j < RDQ_ENTRIES; j++) begin
         if (addr_r[i].bank == addr_r[j].bank) begin
-          if (bank_holder[i] && older[i][j]) cas_blocked[j] = 1'b1;
-          if (bank_holder[j] && older[j][i]) cas_blocked[i] = 1'b1;
+          if (bank_holder[i] && ahead[i][j]) cas_blocked[j] = 1'b1;
+          if (bank_holder[j] && ahead[j][i]) cas_blocked[i] = 1'b1;
           if (dram_hit[i]) other_hit[j] = 1'b1;
           if (dram_hit[j]) other_hit[i] = 1'b1;
         end
@@ -327,7 +363,7 @@ module cml_mc_rdq
         else if (j == SCRUB_ENTRY) beaten_by[j][i] = 1'b1;
         else if (over_r[i] != over_r[j]) beaten_by[j][i] = over_r[i];
         else if (!over_r[i] && cas_class[i] != cas_class[j]) beaten_by[j][i] = cas_class[i];
-        else beaten_by[j][i] = older[i][j];
+        else beaten_by[j][i] = ahead[i][j];
       end
     end
   end
@@ -528,6 +564,9 @@ module cml_mc_rdq
                    i_push_req.resp == MC_RESP_OKAY);
 
   // Age order and dependencies
+  a_kept_old_behind_forwarded :
+  assert property (@(posedge i_clk) !i_rst_n || behind_fwd_r == '0 || !valid_r[RMW_ENTRY] ||
+                   over_r[RMW_ENTRY]);
   a_age_ranks_distinct :
   assert property (@(posedge i_clk) !i_rst_n || $countones(rank_seen) == $countones(valid_r));
   a_dep_target :

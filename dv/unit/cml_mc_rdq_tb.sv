@@ -157,6 +157,7 @@ module cml_mc_rdq_tb;
   int held_by_age = 0;  // cycles a row hit was ready but an older entry past the limit waited
   int passed_id_wait = 0;  // cycles a row hit went past an old read that waits for its ID
   int held_by_copy = 0;
+  int picks_kept_ahead = 0;  // merge reads picked ahead of an older read past the limit
   int push_event_met = 0;  // pushes whose hit flag came from the same-cycle bank event
   int scrub_picks = 0;
   int scrub_held_by_read = 0;  // cycles the scrub read was ready but another read went
@@ -176,12 +177,38 @@ module cml_mc_rdq_tb;
     return bank_open[m_addr[e].bank] && bank_row[m_addr[e].bank] == m_addr[e].row;
   endfunction
 
-  function automatic bit past_limit(input int e);
+  function automatic bit own_past_limit(input int e);
     int age;
     if (e == int'(SCRUB_ENTRY)) return 0;
     age = cycle - m_push_cycle[e] - 1;
     if (age > int'(AGE_TOP)) age = AGE_TOP;
     return m_valid[e] && age >= int'(cfg.age_limit);
+  endfunction
+
+  // Push order of the oldest forwarded read past the limit, or -1
+  function automatic int oldest_fwd_over();
+    int oldest;
+    oldest = -1;
+    for (int f = 0; f < int'(HOSTS); f++) begin
+      if (m_fwd[f] && own_past_limit(f) && (oldest < 0 || m_seq[f] < oldest)) oldest = m_seq[f];
+    end
+    return oldest;
+  endfunction
+
+  // The kept read-modify-write entry counts as past the limit while a forwarded read past the
+  // limit waits.
+  function automatic bit past_limit(input int e);
+    if (e == int'(RMW_ENTRY) && m_valid[e] && oldest_fwd_over() >= 0) return 1;
+    return own_past_limit(e);
+  endfunction
+
+  // Place in the age order. The kept entry then goes just behind the oldest such read.
+  function automatic int order_key(input int e);
+    int fwd_seq;
+    fwd_seq = oldest_fwd_over();
+    if (e == int'(RMW_ENTRY) && fwd_seq >= 0 && 2 * fwd_seq + 1 < 2 * m_seq[e])
+      return 2 * fwd_seq + 1;
+    return 2 * m_seq[e];
   endfunction
 
   function automatic bit waits_for_id(input int e);
@@ -234,7 +261,7 @@ module cml_mc_rdq_tb;
       passed = 0;
       for (int i = 0; i < int'(RDQ_ENTRIES); i++) begin
         if (i == e || !past_limit(i) || no_dram(i)) continue;
-        if (m_addr[i].bank != bank || m_seq[i] > m_seq[e]) continue;
+        if (m_addr[i].bank != bank || order_key(i) > order_key(e)) continue;
 
         // A read that waits for an older read of its ID holds back nothing
         if (waits_for_id(i)) begin
@@ -265,16 +292,27 @@ module cml_mc_rdq_tb;
     want_need  = NEED_CAS;
     for (int e = 0; e < int'(RDQ_ENTRIES); e++) begin
       int class_rank;
+      bit first;
       if (!eligible(e, need, 1)) continue;
       class_rank = past_limit(e) ? 2 : (need == NEED_CAS) ? 1 : 0;
-      if (best < 0 || class_rank > best_class ||
-          (class_rank == best_class && m_seq[e] < m_seq[best])) begin
+      if (best >= 0 && class_rank == best_class) first = order_key(e) < order_key(best);
+      else first = best < 0 || class_rank > best_class;
+      if (first) begin
         best       = e;
         best_class = class_rank;
         want_need  = need;
       end
     end
     return best;
+  endfunction
+
+  // An eligible host read past the limit and older than the kept entry went behind it.
+  function automatic bit kept_passed_older();
+    need_e need;
+    for (int e = 0; e < int'(HOSTS); e++) begin
+      if (m_seq[e] < m_seq[RMW_ENTRY] && past_limit(e) && eligible(e, need, 0)) return 1;
+    end
+    return 0;
   endfunction
 
   function automatic bit last_hit(input int e);
@@ -352,6 +390,7 @@ module cml_mc_rdq_tb;
       else if (want_need == NEED_ACT) picks_act++;
       else picks_pre++;
       if (write_mode && !host(want)) picks_kept_write++;
+      if (want == int'(RMW_ENTRY) && kept_passed_older()) picks_kept_ahead++;
       if (want == int'(SCRUB_ENTRY)) scrub_picks++;
     end
   endtask
@@ -869,6 +908,84 @@ module cml_mc_rdq_tb;
     drain("merge behind ID wait");
   endtask
 
+  // A forwarded read past the limit waits for the merge read in the kept entry, which is
+  // younger than the read and a row miss behind a row-hit stream to its bank. The merge read
+  // must go once the forwarded read is past the limit, not at its own limit.
+  task automatic check_merge_behind_hit_stream();
+    localparam int unsigned LIMIT = 40;
+    localparam int unsigned BANK = 9;
+    localparam int unsigned WRQ_ENTRY = 21;
+    localparam int unsigned MERGE_DELAY = 12;
+    dram_addr_t line;
+    int         start;
+    int         merge_done;
+    int         read_done;
+    random_on     = 0;
+    cfg.age_limit = AGE_W'(LIMIT);
+    @(negedge clk);
+    all_ready();
+    drive_idle();
+    wrq_data_ready = '0;
+    line = '{bank: dbank_t'(BANK), row: row_t'(6), col: col_t'(3)};
+    if (bank_open[BANK]) begin
+      other_event.pre  = 1'b1;
+      other_event.bank = line.bank;
+      @(negedge clk);
+      other_event = '0;
+    end
+    other_event.act  = 1'b1;
+    other_event.bank = line.bank;
+    other_event.row  = row_t'(2);
+    @(negedge clk);
+
+    other_event    = '0;
+    push           = 1'b1;
+    push_req       = host_read(BANK, 0, 100);
+    push_req.addr  = line;
+    push_fwd       = 1'b1;
+    push_fwd_entry = wrq_idx_t'(WRQ_ENTRY);
+    start          = cycle;
+    merge_done     = -1;
+    read_done      = -1;
+    @(negedge clk);
+    push_fwd = 1'b0;
+
+    // Row-hit stream, with the merge read pushed part way
+    for (int n = 0; n < int'(3 * LIMIT); n++) begin
+      bit read_waiting;
+      accept    = 1'b1;
+      push      = host_space;
+      push_req  = host_read(BANK, 2, 8 + n % 32);
+      rmw_valid = n == int'(MERGE_DELAY);
+      rmw_addr  = line;
+      rmw_entry = wrq_idx_t'(WRQ_ENTRY);
+      @(negedge clk);
+      if (n > int'(MERGE_DELAY) && merge_done < 0 && !m_valid[RMW_ENTRY]) begin
+        merge_done = cycle - start;
+        wrq_data_ready[WRQ_ENTRY] = 1'b1;
+      end
+      read_waiting = 0;
+      for (int e = 0; e < int'(HOSTS); e++) if (m_valid[e] && m_fwd[e]) read_waiting = 1;
+      if (!read_waiting) begin
+        read_done = cycle - start;
+        break;
+      end
+    end
+    if (merge_done < 0 || merge_done > int'(LIMIT + 8))
+      fail($sformatf(
+           "merge behind hit stream: merge read served %0d cycles after the read", merge_done));
+    if (read_done < 0 || read_done > int'(LIMIT + 12))
+      fail($sformatf(
+           "merge behind hit stream: forwarded read served after %0d cycles, limit %0d",
+           read_done,
+           LIMIT
+           ));
+    $display("merge behind hit stream: merge read after %0d cycles, read after %0d, limit %0d",
+             merge_done, read_done, LIMIT);
+    drive_idle();
+    drain("merge behind hit stream");
+  endtask
+
   // Reset in traffic, then a push in the first cycle after reset.
   task automatic check_reset();
     set_rates(60, 50, 60, 80);
@@ -933,6 +1050,7 @@ module cml_mc_rdq_tb;
     check_scrub_lowest();
     check_hit_stream();
     check_merge_behind_id_wait();
+    check_merge_behind_hit_stream();
 
     set_rates(50, 60, 70, 80);
     random_phase("random, wide", 15000, 512);
@@ -965,10 +1083,11 @@ module cml_mc_rdq_tb;
 
     if (picks_over == 0 || picks_hit == 0 || picks_act == 0 || picks_pre == 0 ||
         picks_no_dram == 0 || picks_kept_write == 0 || held_by_id == 0 || held_by_age == 0 ||
-        held_by_copy == 0 || passed_id_wait == 0 || push_event_met == 0 || scrub_picks == 0 || scrub_held_by_read == 0 ||
+        held_by_copy == 0 || passed_id_wait == 0 || picks_kept_ahead == 0 || push_event_met == 0 ||
+        scrub_picks == 0 || scrub_held_by_read == 0 ||
         scrub_held_by_mode == 0 || scrub_push_blocked == 0) begin
       fail($sformatf(
-           "rules not exercised: %0d over, %0d hit, %0d ACT, %0d PRE, %0d no DRAM, %0d kept in write mode, held %0d by ID, %0d by age, %0d by copy, passed %0d reads waiting for their ID, %0d pushes met an event, scrub %0d picks, held %0d by reads, %0d by write mode, %0d offers refused",
+           "rules not exercised: %0d over, %0d hit, %0d ACT, %0d PRE, %0d no DRAM, %0d kept in write mode, held %0d by ID, %0d by age, %0d by copy, passed %0d reads waiting for their ID, %0d merge reads ahead of older reads, %0d pushes met an event, scrub %0d picks, held %0d by reads, %0d by write mode, %0d offers refused",
            picks_over,
            picks_hit,
            picks_act,
@@ -979,6 +1098,7 @@ module cml_mc_rdq_tb;
            held_by_age,
            held_by_copy,
            passed_id_wait,
+           picks_kept_ahead,
            push_event_met,
            scrub_picks,
            scrub_held_by_read,
@@ -991,6 +1111,7 @@ module cml_mc_rdq_tb;
     $display("holds: %0d by ID order, %0d by the age limit, %0d by copy data", held_by_id,
              held_by_age, held_by_copy);
     $display("row hits past an old read that waits for its ID: %0d", passed_id_wait);
+    $display("merge reads ahead of an older read past the limit: %0d", picks_kept_ahead);
     $display("scrub: %0d picks, held %0d cycles by other reads and %0d by write mode", scrub_picks,
              scrub_held_by_read, scrub_held_by_mode);
     $display("%0d cycles, %0d reads served", cycle, served);
