@@ -214,7 +214,7 @@ module cml_mc_sched
     end
     upd_refs_nxt = upd_refs;
     if (refreshed && upd_refs_nxt != '0) upd_refs_nxt = upd_refs_nxt - 1'b1;
-    if (!i_upd_req) upd_refs_nxt = '0;
+    if (!i_upd_req || !refresh_active) upd_refs_nxt = '0;
   end
 
 
@@ -550,6 +550,8 @@ module cml_mc_sched
   assign refreshed = own_fire && own_cmd == CMD_REFAB;
 
   // BANK STATE
+  // The DRAM reset closes every bank, so the queues see it as a PREAB in every
+  // cycle with dfi_reset_n low. No command is chosen in those cycles.
   row_t [DBANKS-1:0] open_row_nxt;
 
   always_comb begin
@@ -557,8 +559,8 @@ module cml_mc_sched
     o_bank_event.bank = issue_addr.bank;
     o_bank_event.row  = issue_addr.row;
     o_bank_event.act  = (issue_cmd == CMD_ACT);
-    o_bank_event.pre  = issue_cmd inside {CMD_PRE, CMD_RDA, CMD_WRA, CMD_PREAB};
-    o_bank_event.all  = (issue_cmd == CMD_PREAB);
+    o_bank_event.pre  = issue_cmd inside {CMD_PRE, CMD_RDA, CMD_WRA, CMD_PREAB} || !i_dfi_reset_n;
+    o_bank_event.all  = (issue_cmd == CMD_PREAB) || !i_dfi_reset_n;
 
     open_nxt          = o_open_valid;
     open_row_nxt      = o_open_row;
@@ -711,6 +713,9 @@ module cml_mc_sched
 
   a_no_command_in_dram_reset :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) issue_valid |-> i_dfi_reset_n);
+
+  a_closed_in_dram_reset :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_dfi_reset_n |=> !any_open);
 
   a_grant_follows_request :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_upd_req |=> !o_upd_grant);

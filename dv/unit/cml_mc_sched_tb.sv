@@ -700,9 +700,10 @@ module cml_mc_sched_tb;
 
   expect_t                  expect_r;
   bank_event_t              event_r;
+  bit                       reset_event_r = 1'b0;
   bit                       last_reserve = 1'b0;
   bit                       host_ok_r = 1'b0;
-  bit                       waiting_r           [$];
+  bit                       waiting_r            [$];
   logic        [DBANKS-1:0] hit_pending_r;
   sw_cmd_t                  sw_cmd_r;
   bit                       sw_valid_r = 1'b0;
@@ -725,6 +726,7 @@ module cml_mc_sched_tb;
     if (!rst_n) begin
       expect_r   = '{queue: 1'b0, none: 1'b1, cmd: CMD_NONE, addr: '0, tag: '0, host_read: 1'b0};
       event_r    = '0;
+      reset_event_r = 1'b0;
       host_ok_r  = 1'b0;
       sw_valid_r = 1'b0;
       dfi_reset_r = 1'b0;
@@ -746,12 +748,20 @@ module cml_mc_sched_tb;
       if (last_reserve) two_clock_phase3++;
 
       if (event_r.act != (cmd.cmd == CMD_ACT) ||
-          event_r.pre != (cmd.cmd inside {CMD_PRE, CMD_RDA, CMD_WRA, CMD_PREAB}) ||
-          event_r.all != (cmd.cmd == CMD_PREAB)) begin
+          event_r.pre != (cmd.cmd inside {CMD_PRE, CMD_RDA, CMD_WRA, CMD_PREAB} || reset_event_r) ||
+          event_r.all != (cmd.cmd == CMD_PREAB || reset_event_r)) begin
         fail($sformatf("bank event does not match %s", cmd.cmd.name()));
       end
       if ((event_r.act || (event_r.pre && !event_r.all)) && event_r.bank != cmd.addr.bank) begin
         fail("bank event on another bank");
+      end
+
+      // DRAM reset closes every bank
+      if (reset_event_r) begin
+        for (int b = 0; b < DBANKS; b++) begin
+          bank_open[b]  = 1'b0;
+          t_auto_pre[b] = NEVER;
+        end
       end
       for (int b = 0; b < DBANKS; b++) begin
         if (open_valid[b] != bank_open[b]) fail($sformatf("open flag of bank %0d", b));
@@ -1015,6 +1025,7 @@ module cml_mc_sched_tb;
       if (slot_free != (lines_used < int'(RET_LINES))) fail("slot free flag");
       expect_r      = expect_now;
       event_r       = bank_event;
+      reset_event_r = !dfi_reset_n;
       hit_pending_r = rdq_hit_pending | wrq_hit_pending;
       adaptive_r    = cfg.adaptive_page;
       host_ok_r     = dram_ready;
@@ -1311,6 +1322,53 @@ module cml_mc_sched_tb;
     if (reads_done != reads_before + 1) fail("read not served after dfi_reset_n was set");
     @(negedge clk);
     cfg.normal_mode = 1'b1;
+  endtask
+
+  // BANKS OVER A DRAM RESET
+  // Bank 9 is left open by the open page policy, then dfi_reset_n is cleared.
+  // An update requested then must be granted with no PREAB, and reads to the
+  // old row must wait and then open it again with an ACT.
+  task automatic check_reset_closes_banks();
+    int reads_before;
+    int start;
+    settle("banks over a DRAM reset", 2000);
+    @(negedge clk);
+    cfg.adaptive_page = 1'b0;
+    void'(push_read('{bank: 5'd9, row: 16'h0050, col: 7'd1}, 1'b0));
+    settle("bank 9 opened", 200);
+    wait_cycles(20);
+    if (!bank_open[9]) fail("bank 9 not left open by the open page policy");
+
+    @(negedge clk);
+    cfg.normal_mode = 1'b0;
+    dfi_reset_n     = 1'b0;
+    reads_before    = reads_done;
+    for (int i = 0; i < 6; i++) begin
+      void'(push_read('{bank: 5'd9, row: 16'h0050, col: 7'(2 + i)}, 1'b0));
+    end
+    wait_cycles(4);
+    upd_min     = 10;
+    upd_max     = 20;
+    upd_request = 1'b1;
+    start       = cycle;
+    while (!upd_grant) begin
+      @(negedge clk);
+      if (cycle - start > 200) fail("update requested in DRAM reset with a bank open not granted");
+    end
+    $display("DRAM reset: update granted %0d cycles after the request", cycle - start);
+    for (int i = 0; i < 100 && upd_req; i++) @(negedge clk);
+    if (upd_req) fail("update window in DRAM reset not ended");
+    wait_cycles(20);
+    if (reads_done != reads_before) fail("read served while dfi_reset_n was low");
+
+    dfi_reset_n = 1'b1;
+    settle("reads over a DRAM reset", 500);
+    if (reads_done != reads_before + 6) fail("reads queued over a DRAM reset not served");
+    @(negedge clk);
+    cfg.normal_mode   = 1'b1;
+    cfg.adaptive_page = 1'b1;
+    upd_min           = 4;
+    upd_max           = 60;
   endtask
 
   // AUTO-PRECHARGE BEFORE A PREAB OR AN UPDATE WINDOW
@@ -1855,6 +1913,7 @@ module cml_mc_sched_tb;
 
     check_init_mode();
     check_dram_reset();
+    check_reset_closes_banks();
     check_idle_latency();
     check_auto_precharge();
 
