@@ -524,7 +524,8 @@ module cml_mc_dfi
   // INIT
   // dfi_reset_n is registered like init_start, because the scheduler stops
   // choosing commands in the cycle the register falls and the last one it
-  // chose is driven in the next.
+  // chose is driven in the next. It also stays high until every read on the
+  // DFI has returned its data, so that no tag is left for data that never comes.
   logic dfi_reset_n_r;
   logic init_start_r;
   logic init_complete_r;
@@ -535,7 +536,7 @@ module cml_mc_dfi
       init_start_r    <= 1'b0;
       init_complete_r <= 1'b0;
     end else begin
-      dfi_reset_n_r   <= i_dfi_reset_n;
+      dfi_reset_n_r   <= i_dfi_reset_n || (dfi_reset_n_r && (cmd_read || !tag_empty));
       init_start_r    <= i_init_start;
       init_complete_r <= i_dfi_init_complete;
     end

@@ -382,6 +382,9 @@ module cml_mc_dfi_tb;
   int unsigned stray_words;  // valid phases of a burst cut off by reset, still to send
   int unsigned strays_sent;
   logic reset_n_last;
+  logic reset_out_last;  // o_dfi_reset_n at the last check
+  bit   reads_open;  // a read is on the DFI or its data is not yet out
+  bit   reads_open_at_edge;  // as seen by the unit at the last edge
   logic init_start_last;
   logic init_complete_last;
 
@@ -683,6 +686,9 @@ module cml_mc_dfi_tb;
       dfi_rddata_valid = '0;
       reset_cycles--;
       reset_update_models();
+      reset_out_last     = 1'b0;
+      reads_open         = 0;
+      reads_open_at_edge = 0;
       return;
     end
     if (!rst_n) begin
@@ -692,6 +698,7 @@ module cml_mc_dfi_tb;
       first_after_reset = 1;
     end
     drive_update_models();
+    reads_open_at_edge = reads_open;
     command = random_command(CMD_NONE, 0);
     command.cmd = CMD_NONE;
     if (first_after_reset && read_after_reset) begin
@@ -726,6 +733,8 @@ module cml_mc_dfi_tb;
     if ($urandom_range(15) == 0) init_start = !init_start;
     if ($urandom_range(15) == 0) dfi_init_complete = !dfi_init_complete;
     if ($urandom_range(15) == 0) dfi_reset_n_in = !dfi_reset_n_in;
+    if (first_after_reset) reset_out_last = 1'b0;
+    reads_open = bursts.size() != 0;
   endfunction
 
   // CHECK ONE CYCLE
@@ -770,7 +779,14 @@ module cml_mc_dfi_tb;
 
     check_read_out();
 
-    if (dfi_reset_n !== reset_n_last) fail("dfi_reset_n is not its control one cycle late");
+    // The DRAM reset waits for the reads on the DFI. The testbench's reads stay open until their
+    // data is out, a little longer than the unit's tags, so either value is taken then.
+    if (reset_n_last === 1'b1) begin
+      if (dfi_reset_n !== 1'b1) fail("dfi_reset_n low one cycle after its control was high");
+    end else if (!(reset_out_last === 1'b1 && reads_open_at_edge)) begin
+      if (dfi_reset_n !== 1'b0) fail("dfi_reset_n high with its control low and no read open");
+    end
+    reset_out_last = dfi_reset_n;
     if (dfi_init_start !== init_start_last)
       fail("dfi_init_start is not its control one cycle late");
     if (init_complete !== init_complete_last) fail("init complete is not the PHY's one cycle late");
