@@ -393,7 +393,9 @@ Init handshake
 
 ``o_dfi_init_start`` follows ``DFI_CTRL.init_start`` one cycle later, and ``STATUS`` shows
 ``i_dfi_init_complete`` one cycle later. ``o_dfi_reset_n`` also follows ``DFI_CTRL.dfi_reset_n``
-one cycle later.
+one cycle later, except that it falls only once every read already on the DFI has returned its
+data. Clearing ``DFI_CTRL.dfi_reset_n`` closes every bank, so requests still queued open their
+rows again once it is set.
 
 Updates
 ~~~~~~~
