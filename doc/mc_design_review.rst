@@ -15,10 +15,12 @@ Rows MC25 to MC30 are faults that the designers and the top-level tests found wh
 half (marking, scrub, refresh management, back-off and updates) was built. They were not found
 by a separate review, and the second half's plan has not had one.
 
-Rows MC31 to MC33 are faults found after the second half was built, by random top-level traffic
+Rows MC31 to MC36 are faults found after the second half was built, by random top-level traffic
 at low age limits and with long row timings, and by checking the whole-subchannel commands and
-the DFI reset against the timing rules. Each fix was then given to a reviewer with no part in
-it, who worked cases through it.
+the DFI reset against the timing rules. The fixes of MC31 to MC33 were then given to a
+reviewer with no part in them, who worked cases through them and found MC34 and MC35 with
+probes that are now top-level tests. MC36 was found by the top-level test of MC35. The fixes of
+MC34 to MC36 have had no such review.
 
 The last column names the test that checks the row, as named in the test list and described in
 the controller's test plan. A row is closed only when its test passes. Rows whose feature is
@@ -169,8 +171,8 @@ not built in this release say so in the last column.
      - A read forwarded from the youngest of 48 partial writes to one bank waits for all 48
        merge reads, which the stated bound does not count.
      - medium
-     - An entry with a waiting forwarded read offers its merge read ahead of older entries, and
-       the bound gains two row cycles.
+     - An entry with a waiting forwarded read offers its merge read ahead of entries without
+       one. Row MC34 gives that merge read its place at the age limit.
      - ``cml_mc_wrq_tb`` (merge read of a read's entry first)
    * - MC20
      - ``t_rddata_en`` is 2. The DFI unit raises the read enables at the earliest one cycle
@@ -281,3 +283,31 @@ not built in this release say so in the last column.
        ``o_dfi_reset_n`` is registered once, so the last command chosen before the reset is
        driven ahead of it.
      - ``sw_command_dram_reset``, unit ``cml_mc_sched_tb``
+   * - MC34
+     - Partial writes to rows 200, 300 and 500 of bank 9 under a stream of row hits to row 333,
+       then a read served from the third. Each merge read loses to the row hits until it
+       reaches its own age limit, so at AGE_LIMIT 1024 the read waits 3,133 cycles against a
+       bound of 2,018.
+     - medium
+     - While a forwarded read past the age limit waits, the kept merge read counts as past the
+       limit and stands just behind that read in the age order, for precedence and for holding
+       its bank.
+     - ``forward_merge_behind_hits``, unit ``cml_mc_rdq_tb`` (merge read behind a hit stream)
+   * - MC35
+     - In init mode with bank 9 open, ``DFI_CTRL.dfi_reset_n`` is cleared. A PHY update then
+       asks for a PREab, which may not issue in DRAM reset, so the acknowledge never comes
+       while the reset lasts. Reads queued across the reset later send RD to bank 9, which the
+       DRAM has closed.
+     - medium
+     - The DRAM reset closes every bank. In every cycle with ``dfi_reset_n`` low the scheduler
+       clears its open rows and sends a PRE of all banks to the queues, so their row-hit flags
+       drop, and the refreshes held for an update grant are cleared.
+     - ``phy_update_in_dram_reset``, ``reads_across_dram_reset``, unit ``cml_mc_sched_tb``
+   * - MC36
+     - With the fix of MC35, reads on the DFI when the DRAM reset falls lose their data, while
+       their tags stay in the DFI unit's tag queue. The data of later reads is matched to the
+       old tags, and five reads never complete.
+     - high
+     - ``o_dfi_reset_n`` falls only once no read command is registered and the tag queue is
+       empty.
+     - ``reads_across_dram_reset``, unit ``cml_mc_dfi_tb``
