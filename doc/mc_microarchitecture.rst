@@ -122,8 +122,8 @@ Commands and DFI
   with the read's DRAM address, and attaches each to the data it captures.
 - The scheduler takes ``dfi_reset_n`` of ``DFI_CTRL`` from the register unit and DFI init
   complete from its DFI unit, and it chooses no command in a cycle in which ``dfi_reset_n`` is
-  low. The DFI unit drives ``o_dfi_reset_n`` one cycle after the register, so every command
-  reaches the DFI with ``o_dfi_reset_n`` high.
+  low. The DFI unit drives ``o_dfi_reset_n`` one cycle after the register, and later while reads
+  on the DFI wait for data, so every command reaches the DFI with ``o_dfi_reset_n`` high.
 
 Update windows and alerts
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -378,6 +378,10 @@ cycle takes a new read from the next cycle on.
      - 6
      - host entries
      - the older read of the same ID that must issue first
+   * - behind a forwarded read
+     - 1
+     - host entries
+     - younger than a forwarded read at or past the limit, so behind entry 30
 
 Age order and same-ID order
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -433,6 +437,14 @@ closing the merge read's row. The entry starts to hold its bank in the cycle aft
 waits for issues. That read is older, so it is served first in any case, and the bound on a
 read's wait keeps its terms.
 
+While a forwarded read at or past the limit waits, entry 30 also counts as at or past the limit.
+It is placed in the age order just behind the oldest such forwarded read, ahead of every younger
+entry, and holds its bank against them. A merge read that a forwarded read waits for is
+usually pushed after that read. Without this rule it would lose to every row hit of its bank
+until its own limit, and younger reads past the limit would go ahead of it. Both the flag and the
+"behind a forwarded read" bit of each host entry are registered from the next state, so the
+precedence and the same-bank holds still come from registers only.
+
 We keep the path from the ready flags to ``o_pick`` shallow. The class of each entry and the
 age triangle come from registers, and the precedence between every two entries is settled
 before the flags arrive. The pick is then the eligible vector ANDed with each entry's row of that
@@ -479,7 +491,8 @@ The queue asserts that a host push comes only with space, that the age ranks of 
 entries are all different, that a dependency points at a valid, older read of the same ID, that
 an ID has at most one tail, that every row-hit flag matches ``i_open_valid`` and ``i_open_row``,
 that a bank event is never an ACT and a PRE at once, that the pick is one-hot, that an issue
-names the pick and its command, and that write mode picks only kept reads. For scrub it asserts
+names the pick and its command, that write mode picks only kept reads, and that entry 30 counts
+as at or past the limit while a host entry stands behind a forwarded read. For scrub it asserts
 that a scrub push never comes with a host push, that the scrub read is never picked in write
 mode and that it is picked only when no other entry is eligible.
 
@@ -498,10 +511,13 @@ Each phase ends with a drain in which every pushed read must be served exactly o
 tests cover a pick in the cycle after a push into an idle queue, write mode with a host read and
 a read-modify-write read, a scrub read behind a host read and held through write mode, a scrub
 offer refused in a host push cycle, a row-hit stream behind an older read of another row, a
-merge read behind a read that waits for its ID, and reset in traffic followed by a push in the
-first cycle after reset. The run fails unless the scrub read was picked, held by another
-eligible read, held by write mode and refused on a host push at least once each, and unless a
-row hit went ahead of an older read past the limit that waited for its ID. In the row-hit stream
+merge read behind a read that waits for its ID, a merge read behind a row-hit stream while a
+forwarded read waits for it, and reset in traffic followed by a push in the first cycle after
+reset. The model counts entry 30 as past the limit while a forwarded read past the limit waits,
+and places it just behind the oldest such read. The run fails unless the scrub read was picked,
+held by another eligible read, held by write mode and refused on a host push at least once
+each, unless a row hit went ahead of an older read past the limit that waited for its ID, and
+unless entry 30 went ahead of an older read past the limit. In the row-hit stream
 every flag is ready and the age limit is 24, and the older read must be served within 30 cycles
 of its push.
 
@@ -510,6 +526,13 @@ forwarded read of ID 4 whose write queue entry has no data ready, a read of ID 4
 of bank 10, the merge read of that entry and a read of another ID to a third row of bank 10.
 Once all four are past the limit, the pick must be the merge read's CAS. When the entry's data
 is then made ready, the three host reads must be served within 20 cycles.
+
+The row-hit stream case sets the age limit to 40 and opens bank 9 on row 2. It pushes a
+forwarded read whose write queue entry has no data ready, then host reads to row 2 in every
+cycle with every pick issued, and after 12 cycles the merge read of that entry to row 6. The
+merge read must issue its CAS within 48 cycles of the forwarded read's push. The entry's data
+is made ready in the next cycle, and the forwarded read must be served within 52 cycles of its
+push.
 
 .. list-table::
    :header-rows: 1
@@ -520,13 +543,13 @@ is then made ready, the three host reads must be served within 20 cycles.
      - Row-hit stream wait
      - Result
    * - 1
-     - 80,830
-     - 9,400
+     - 80,912
+     - 10,030
      - 28 cycles
      - PASS
    * - 2
-     - 80,823
-     - 9,299
+     - 80,858
+     - 9,925
      - 28 cycles
      - PASS
 
@@ -658,8 +681,9 @@ Read-modify-write
 - A write that fills the mask before the request is offered cancels the request. Once the
   request is offered, the entry waits for the data even if later writes fill the mask.
 - When several entries need their line, an entry with a counted reader is offered first, and
-  the oldest one wins within each group. A forwarded read then waits for at most one merge read
-  ahead of its own, whatever the number of older partial writes (design-review row MC19).
+  the oldest one wins within each group. A forwarded read then waits only for the merge reads
+  already requested and those of older entries with a counted reader, whatever the number of
+  older partial writes (design-review row MC19).
 - Beat 0 is kept in a register until beat 1 arrives, which can be any number of cycles later
   because the PHY may spread a burst. Intake is held from the cycle after beat 0 up to and
   including the cycle of beat 1, so a host write and the landing never meet on the line-write
@@ -917,6 +941,13 @@ only in a cycle in which ``i_dfi_reset_n`` is high and the DFI was ready in the 
 whether it comes from a queue, from software, or from refresh, refresh management, a back-off
 or an update.
 
+The DRAM reset closes every bank. In every cycle with ``i_dfi_reset_n`` low the scheduler sends
+a PRE all on ``o_bank_event`` and clears ``o_open_valid`` for the next cycle, so the queues drop
+their row-hit flags and an update requested then is granted with no PREAB. The per-bank timing
+counters keep running, which can only delay the first commands after the reset. The owed
+refreshes, the refreshes taken for an update grant, the RAA counts and a back-off in progress
+are cleared while the DFI is not ready.
+
 Queue commands are taken whenever the DFI is ready, whatever ``normal_mode`` is. The host stops
 taking requests when normal mode is left, and the scheduler drains what was accepted. A host
 read is taken only while ``o_slot_free`` is high. The scheduler issues the pick unchanged, and
@@ -1067,7 +1098,8 @@ next cycle, that only one queue issues in a cycle, and that ``o_sw_cmd_done`` is
 pulse. For the second half it asserts that RFMAB goes with every bank closed and RFMSB with the
 banks of its BA closed, that no command is chosen while the grant is high and no bank is open
 or waits for its precharge point then, that no command is chosen while ``i_dfi_reset_n`` is
-low, that the grant falls after the request, that no grant is decided with a back-off RFM owed
+low, that every bank is closed in the cycle after one with ``i_dfi_reset_n`` low, that the
+grant falls after the request, that no grant is decided with a back-off RFM owed
 or four refreshes owed, that no ACT is chosen after a back-off deadline with RFMs owed, and that
 no ACT goes to a bank at RAAMMT. ``cml_mc_sched_rfm`` asserts that an ACT on ``o_cmd`` finds its
 bank below ``raammt``, and ``cml_mc_sched_timing`` that a PREAB goes no earlier than the PRE
@@ -1091,6 +1123,10 @@ and ``o_write_mode`` against its own model of the drain rules. It runs these pha
 - DRAM reset: in init mode with DFI init complete, ``i_dfi_reset_n`` low, an MRW (MR 0x21,
   operand 0x5A) and a queued read must stay unplaced for 40 cycles, and both must go once
   ``i_dfi_reset_n`` is high again.
+- Banks over a DRAM reset: bank 9 is left open by the open page policy, then
+  ``i_dfi_reset_n`` is cleared and six reads to its row are queued. A PHY update requested then
+  must be granted within 200 cycles, and the reads must open the row again with an ACT once
+  ``i_dfi_reset_n`` is high.
 - Idle read: the ACT must be registered in the cycle in which the read is first picked.
 - Auto-precharge: a software PREAB written in the cycle after an RDA (7 cycles after its ACT),
   a refresh that falls due while the read waits for its RDA, with another bank kept open by a
@@ -1134,7 +1170,9 @@ specification's grant bound, and find at most three refreshes and no back-off RF
 checker takes a bank closed by RDA or WRA as open until its precharge point, and fails a PREAB
 before that point and an update grant in a cycle that starts before it. It also fails every
 command on ``o_cmd`` in a cycle after one with ``i_dfi_reset_n`` low, since the DFI unit drives
-``dfi_reset_n`` one cycle late, and a queue issue in a cycle with ``i_dfi_reset_n`` low.
+``dfi_reset_n`` one cycle late, and a queue issue in a cycle with ``i_dfi_reset_n`` low. A
+cycle with ``i_dfi_reset_n`` low must carry a PRE all on ``o_bank_event``, and it closes every
+bank of the checker.
 ``o_refresh_gap`` is checked cycle by cycle against the REFAB and RFMAB on ``o_cmd``.
 
 The test fails if any phase, two-clock command in phase 3, drain exit of either kind, RDA or
@@ -1252,7 +1290,9 @@ Init and updates
 ~~~~~~~~~~~~~~~~
 
 ``o_dfi_reset_n``, ``o_dfi_init_start`` and ``o_init_complete`` are ``i_dfi_reset_n``,
-``i_init_start`` and ``i_dfi_init_complete`` registered once.
+``i_init_start`` and ``i_dfi_init_complete`` registered once. ``o_dfi_reset_n`` is held high
+while a read command is registered or a read tag waits for its data, because data lost to a
+DRAM reset would leave its tag for the data of a later read.
 ``o_alert`` is the OR of the four low ``i_dfi_alert_n`` phases, registered once and passed on
 whatever ``prac_enable`` is. The scheduler gates it.
 
@@ -1338,8 +1378,9 @@ after its last valid phase. The phases are:
   36 and 64, with refresh gaps of 20 to 60 cycles at random.
 
 Throughout, ``dfi_alert_n`` phases go low at random and ``o_alert`` is checked against them one
-cycle later, and so are ``o_dfi_reset_n``, ``o_dfi_init_start`` and ``o_init_complete`` against
-their inputs, which toggle at random. Every decoded beat's ECC event is compared with the model's
+cycle later, and so are ``o_dfi_init_start`` and ``o_init_complete`` against their inputs,
+which toggle at random. ``o_dfi_reset_n`` must follow its input one cycle later, except that it
+may stay high while a read of the testbench has not yet given its data out. Every decoded beat's ECC event is compared with the model's
 status, device and syndromes, the read's tag kind, DRAM address and beat, and a beat with only
 clean words must give no event. In every update window the testbench checks that no command, write
 data or read enable phase is driven and that the PHY has no read data left to return, that the
