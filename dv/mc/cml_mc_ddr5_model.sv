@@ -457,6 +457,18 @@ module cml_mc_ddr5_model
          "%s of bank %0d", what, bank));
   endfunction
 
+  // A bank whose RDA or WRA has issued stays open until its precharge point, so every rule that
+  // needs a closed bank sees it as open until then.
+  function automatic bit closing(input dbank_t bank, input longint now);
+    return !bank_open[bank] && precharge_at[bank] > now;
+  endfunction
+
+  function automatic logic [DBANKS-1:0] open_banks(input longint now);
+    logic [DBANKS-1:0] banks;
+    for (int b = 0; b < DBANKS; b++) banks[b] = bank_open[b] || closing(dbank_t'(b), now);
+    return banks;
+  endfunction
+
   // A bank counts as idle when it is closed, tRP has passed since its precharge and no RFMsb
   // still refreshes it.
   function automatic void check_idle(input longint now, input logic [DBANKS-1:0] banks,
@@ -469,12 +481,20 @@ module cml_mc_ddr5_model
     refresh_bank = -1;
     for (int b = DBANKS - 1; b >= 0; b--) begin
       if (banks[b]) begin
-        if (bank_open[b]) open_bank = b;
+        if (bank_open[b] || closing(dbank_t'(b), now)) open_bank = b;
         else if (now - precharge_at[b] < nck.t_rp) busy_bank = b;
         if (now - last_rfmsb[b] < nck.t_rfmsb) refresh_bank = b;
       end
     end
-    if (open_bank >= 0)
+    if (open_bank >= 0 && !bank_open[open_bank])
+      report("bank open", $sformatf(
+             "%s at nCK %0d with bank %0d open until its auto-precharge at nCK %0d",
+             what,
+             now,
+             open_bank,
+             precharge_at[open_bank]
+             ));
+    else if (open_bank >= 0)
       report("bank open", $sformatf("%s at nCK %0d with bank %0d open", what, now, open_bank));
     else if (busy_bank >= 0)
       report("tRP", $sformatf(
@@ -719,7 +739,8 @@ module cml_mc_ddr5_model
           start_write(now, key);
         end
 
-        // Auto precharge starts once tRAS is met, and the bank counts as closed from here
+        // Auto precharge starts once tRAS is met. No column command may follow, and the bank
+        // stays open for PRE, PREab and updates until its precharge point.
         if (cmd == CMD_RDA && bank_open[bank]) begin
           bank_open[bank] = 1'b0;
           precharge_at[bank] = later(now + nck.t_rtp, last_act[bank] + nck.t_ras);
@@ -732,6 +753,7 @@ module cml_mc_ddr5_model
       end
 
       CMD_PRE: begin
+        if (closing(bank, now)) check_precharge(now, bank, name);
         if (bank_open[bank]) begin
           check_precharge(now, bank, name);
           bank_open[bank] = 1'b0;
@@ -741,6 +763,7 @@ module cml_mc_ddr5_model
 
       CMD_PREAB: begin
         for (int b = 0; b < DBANKS; b++) begin
+          if (closing(dbank_t'(b), now)) check_precharge(now, dbank_t'(b), name);
           if (bank_open[b]) begin
             check_precharge(now, dbank_t'(b), name);
             precharge_at[b] = now;
@@ -903,6 +926,7 @@ module cml_mc_ddr5_model
   // the first one in which the controller sees it.
   function automatic void step_phyupd();
     longint latency;
+    logic [DBANKS-1:0] open_now;
     if (phyupd_state == PHYUPD_IDLE) begin
       if (i_dfi_phyupd_ack)
         report("phyupd ack", $sformatf(
@@ -931,9 +955,10 @@ module cml_mc_ddr5_model
       end
       latency = cycle_count - phyupd_req_cycle;
       if (latency > worst_phyupd_ack_seen) worst_phyupd_ack_seen = latency;
-      if (bank_open != '0)
+      open_now = open_banks(cycle_count * PHASES);
+      if (open_now != '0)
         report("update bank open", $sformatf(
-               "dfi_phyupd_ack in cycle %0d with banks %08h open", cycle_count, bank_open));
+               "dfi_phyupd_ack in cycle %0d with banks %08h open", cycle_count, open_now));
       phyupd_ack_cycle = cycle_count;
       phyupd_state = PHYUPD_HOLD;
     end else if (phyupd_state == PHYUPD_HOLD && !i_dfi_phyupd_ack) begin
@@ -969,13 +994,15 @@ module cml_mc_ddr5_model
   // CONTROLLER UPDATE HANDSHAKE
   function automatic logic step_ctrlupd();
     logic ack;
+    logic [DBANKS-1:0] open_now;
     ack = 1'b0;
     if (i_dfi_ctrlupd_req) begin
       if (!ctrlupd_prev) begin
         ctrlupd_count++;
-        if (bank_open != '0)
+        open_now = open_banks(cycle_count * PHASES);
+        if (open_now != '0)
           report("update bank open", $sformatf(
-                 "dfi_ctrlupd_req in cycle %0d with banks %08h open", cycle_count, bank_open));
+                 "dfi_ctrlupd_req in cycle %0d with banks %08h open", cycle_count, open_now));
       end
       if (ctrlupd_wait < 1_000_000) ctrlupd_wait++;
       ack = ctrlupd_delay >= 0 && int'(ctrlupd_wait) >= (ctrlupd_delay > 1 ? ctrlupd_delay : 1);
@@ -994,13 +1021,15 @@ module cml_mc_ddr5_model
     longint base;
     base = cycle_count * PHASES;
 
+    // The PHY keeps dfi_init_complete through a DRAM reset. Only the controller reset restarts
+    // its init.
     if (!i_rst_n || !i_dfi_reset_n) begin
       if (i_rst_n && i_dfi_cs_n != '1)
         report("init", $sformatf("command at nCK %0d with dfi_reset_n low", base));
       if (!i_rst_n) forget_history();
       else dram_reset();
       init_count = 0;
-      o_dfi_init_complete <= 1'b0;
+      if (!i_rst_n) o_dfi_init_complete <= 1'b0;
     end else begin
       for (int phase = 0; phase < PHASES; phase++) step(base + longint'(phase), phase);
       step_backoff();

@@ -770,6 +770,63 @@ module cml_mc_ddr5_model_tb;
     if (u_model.ctrl_updates() != 1) fail("controller update not counted");
   endtask
 
+  // Banks closed by RDA and WRA, taken up by PREab, REFab and updates at their precharge points,
+  // and a DRAM reset after init
+  task automatic legal_auto_precharge();
+    longint t;
+    longint start;
+    start_case("auto-precharge points", "");
+    t = origin();
+    put(t, CMD_ACT, 5'd0, 16'd5);
+    put(t + 8, CMD_ACT, 5'd4, 16'd6);
+    put(t + 26, CMD_RDA, 5'd0, 16'd5, 7'd1);
+    put(t + 40, CMD_WRA, 5'd4, 16'd6, 7'd2, 8'd0, 8'd0, random_burst());
+    put(t + 60, CMD_PRE, 5'd0);
+    put(t + 120, CMD_PREAB);
+    put(t + 146, CMD_REFAB);
+    expect_burst('0);
+    finish_case();
+
+    start_case("updates at the precharge points", "");
+    t = origin();
+    put(t, CMD_ACT, 5'd3, 16'd9);
+    put(t + 26, CMD_WRA, 5'd3, 16'd9, 7'd4, 8'd0, 8'd0, random_burst());
+    start = (t + 106 + PHASES - 1) / PHASES;
+    for (int i = 0; i < 8; i++) plan_ctrlupd[start+i] = 1;
+    t = (start + 8) * PHASES;
+    put(t, CMD_ACT, 5'd5, 16'd2);
+    put(t + 26, CMD_RDA, 5'd5, 16'd2, 7'd0);
+    expect_burst('0);
+    run_to(t + 48);
+    @(negedge clk);
+    start = cycle;
+    u_model.start_phy_update(4);
+    note_end((start + 20) * PHASES);
+    finish_case();
+    if (u_model.ctrl_updates() != 1 || u_model.phy_updates() != 1)
+      fail($sformatf(
+           "%0d controller and %0d PHY updates, expected one each",
+           u_model.ctrl_updates(),
+           u_model.phy_updates()
+           ));
+
+    start_case("DRAM reset after init", "");
+    t = origin();
+    put(t, CMD_MRW, '0, '0, '0, 8'd10, 8'h5A);
+    run_to(t + 8);
+    @(negedge clk);
+    dfi_reset_n = 1'b0;
+    repeat (6) @(negedge clk);
+    if (!dfi_init_complete) fail("dfi_init_complete fell in a DRAM reset");
+    dfi_reset_n = 1'b1;
+    t = origin();
+    put(t, CMD_MRR, '0, '0, '0, 8'd10);
+    put(t + 23, CMD_MRW, '0, '0, '0, 8'h21, 8'hA5);
+    expect_burst('0);
+    finish_case();
+    if (u_model.mode_register(8'h21) != 8'hA5) fail("MRW after a DRAM reset not stored");
+  endtask
+
   task automatic legal_cases_run();
     legal_bounds();
     legal_late_write_data();
@@ -779,6 +836,7 @@ module cml_mc_ddr5_model_tb;
     legal_rfm();
     legal_backoff();
     legal_updates();
+    legal_auto_precharge();
   endtask
 
   // BROKEN RULES
@@ -1259,6 +1317,85 @@ module cml_mc_ddr5_model_tb;
     finish_case();
   endtask
 
+  // A bank with its auto-precharge ahead is open for PRE, PREab, all-bank commands and updates
+  task automatic broken_auto_precharge();
+    longint t;
+    longint start;
+
+    start_case("PREab within tRAS of an RDA's ACT", "tRAS");
+    t = origin();
+    put(t, CMD_ACT, 5'd0);
+    put(t + 26, CMD_RDA, 5'd0);
+    put(t + 40, CMD_PREAB);
+    finish_case();
+
+    start_case("PREab within tRTP of an RDA", "tRTP");
+    t = origin();
+    put(t, CMD_ACT, 5'd0);
+    put(t + 60, CMD_RDA, 5'd0);
+    put(t + 66, CMD_PREAB);
+    finish_case();
+
+    start_case("PREab within tWR of a WRA", "tWR");
+    t = origin();
+    put(t, CMD_ACT, 5'd0);
+    put(t + 30, CMD_WRA, 5'd0);
+    put(t + 109, CMD_PREAB);
+    finish_case();
+
+    start_case("PRE within tRTP of an RDA", "tRTP");
+    t = origin();
+    put(t, CMD_ACT, 5'd0);
+    put(t + 60, CMD_RDA, 5'd0);
+    put(t + 71, CMD_PRE, 5'd0);
+    finish_case();
+
+    start_case("REFab before an RDA's precharge point", "bank open");
+    t = origin();
+    put(t, CMD_ACT, 5'd0);
+    put(t + 26, CMD_RDA, 5'd0);
+    put(t + 51, CMD_REFAB);
+    finish_case();
+
+    start_case("MRW before a WRA's precharge point", "bank open");
+    t = origin();
+    put(t, CMD_ACT, 5'd2);
+    put(t + 30, CMD_WRA, 5'd2);
+    put(t + 109, CMD_MRW, '0, '0, '0, 8'd3, 8'd1);
+    finish_case();
+
+    start_case("PHY update before a WRA's precharge point", "update bank open");
+    t = origin();
+    put(t, CMD_ACT, 5'd4);
+    put(t + 26, CMD_WRA, 5'd4);
+    run_to(t + 28);
+    @(negedge clk);
+    start = cycle;
+    u_model.start_phy_update(4);
+    note_end((start + 20) * PHASES);
+    finish_case();
+
+    start_case("controller update before an RDA's precharge point", "update bank open");
+    tm.t_ras = 100;
+    tm.t_rc  = 126;
+    u_model.set_timing(tm);
+    t = origin();
+    put(t, CMD_ACT, 5'd4);
+    put(t + 26, CMD_RDA, 5'd4);
+    start = t / PHASES + 12;
+    for (int i = 0; i < 6; i++) plan_ctrlupd[start+i] = 1;
+    note_end((start + 6) * PHASES);
+    finish_case();
+
+    start_case("MRW in a DRAM reset after init", "init");
+    @(negedge clk);
+    dfi_reset_n = 1'b0;
+    t = origin();
+    put(t, CMD_MRW, '0, '0, '0, 8'h21, 8'h5A);
+    finish_case();
+    dfi_reset_n = 1'b1;
+  endtask
+
   // MAIN
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -1272,6 +1409,7 @@ module cml_mc_ddr5_model_tb;
     broken_rfm();
     broken_backoff();
     broken_updates();
+    broken_auto_precharge();
 
     foreach (missed[i]) $display("FAIL cml_mc_ddr5_model_tb: rule not caught: %s", missed[i]);
     if (missed.size() != 0) $fatal(1);
