@@ -131,6 +131,13 @@ from the cycle ``delay`` cycles after the first cycle of the request (``set_ctrl
 by default, -1 for no acknowledge), and drops it with the request. The refresh check runs
 through both kinds of update.
 
+A bank whose RDA or WRA has issued takes no further column command, but the model keeps it open
+until its precharge point from the DRAM timing rules. Until then a PRE or PREab must meet the
+bank's PRE rules, an all-bank command finds the bank open, and an update window may not open.
+The model's PHY raises ``dfi_init_complete`` four cycles after ``dfi_init_start`` and keeps it
+high through a DRAM reset (``dfi_reset_n`` low), so that only the controller reset restarts its
+init. A DRAM reset clears the mode registers and the bank state, but not the stored data.
+
 .. list-table::
    :header-rows: 1
    :widths: 25 75
@@ -142,6 +149,12 @@ through both kinds of update.
    * - ``bank open``, ``tRP``
      - RFMab goes with a bank open or within tRP of a precharge. RFMsb goes so for bank BA of
        any bank group.
+   * - ``bank open``
+     - REFab, RFMab, RFMsb, MRW, MRR or MPC comes before the precharge point of an RDA or WRA
+       to a bank it needs closed.
+   * - ``tRAS``, ``tRTP``, ``tWR``
+     - A PRE or PREab reaches a bank before its PRE rules are met, also while the bank waits for
+       the precharge point of its RDA or WRA.
    * - ``tRFMab``
      - Any command other than deselect or NOP comes less than ``t_rfmab`` after an RFMab.
    * - ``tRFMsb``
@@ -159,7 +172,10 @@ through both kinds of update.
    * - ``phyupd ack held``
      - ``dfi_phyupd_ack`` is still high four cycles after the first cycle with the request low.
    * - ``update bank open``
-     - A bank is open in the first cycle of ``dfi_phyupd_ack`` or of ``dfi_ctrlupd_req``.
+     - A bank is open, or has its RDA or WRA precharge point later than the cycle's first DRAM
+       clock, in the first cycle of ``dfi_phyupd_ack`` or of ``dfi_ctrlupd_req``.
+   * - ``init``
+     - A command is driven before ``dfi_init_complete`` or in a cycle with ``dfi_reset_n`` low.
    * - ``update command``
      - A command is driven in a cycle with ``dfi_phyupd_ack`` or ``dfi_ctrlupd_req`` high.
 
@@ -301,6 +317,26 @@ Queues, scheduling and DRAM rules
        write are offered during a following one-cycle reset and held: no ready is high in the
        first cycle after reset and neither is taken before ``CTRL.normal``. Every pool line is
        written and read back after each bring-up.
+   * - ``age_forward_merge``
+     - ``AGE_LIMIT`` 32, eight rounds on alternating ports. Row conflicts in bank C go ahead of
+       a partial write of a line in C, so that its merge read holds the read queue's merge
+       entry. A partial write W of line A in bank B then gets its B, a read of A by ID 4 is
+       served from W's entry, and a read of ID 4 to another row of B follows. Once the ACT of
+       A's row shows on DFI, a read of a third row of B is sent. Every read must finish within
+       the bound. A round fails as not reached unless exactly one RD of A (the merge read)
+       comes between W's B and the forwarded read's last beat, the ACT comes after the later
+       read's AR, the merge RD comes more than ``AGE_LIMIT`` cycles after that AR, and the
+       third read's AR comes after the ACT.
+   * - ``age_random``
+     - ``AGE_LIMIT`` from ``+age_limit`` (32, 16 and 128 in the list). 300 lines per port over
+       16 banks and six rows, both ports, eight IDs, R and B always ready. Half of the 6,000
+       requests are writes and 40% of the writes are partial, and every pool line is read back
+       at the end. Every read must finish within the bound, computed from the timing and
+       ``AGE_LIMIT`` registers as they read back, and the longest wait is printed.
+   * - ``long_timing_random``
+     - As ``age_random`` at the reset ``AGE_LIMIT``, with tRCD 37, tRAS 101, tRC 156, tRP 55,
+       tFAW 128, tRFC 835, CL 58 and CWL 56, and the PHY latencies at their reset values (a
+       bound of 2,348 cycles).
 
 Design-review rows
 ~~~~~~~~~~~~~~~~~~
@@ -472,6 +508,87 @@ Scrub, refresh management and updates
        longest acknowledge time must stay within one cycle plus the grant bound G plus the
        interface drain of the specification, 261 cycles at the reset timing. That is above the
        reset ``phyupd_resp`` of 256, so the test programs 300.
+
+Bank closing and DRAM reset
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each test takes the precharge point of an RDA or WRA from the ACT and column command that the
+DFI monitor logged, with the timing the test programmed, and fails if its trigger did not come
+while the point was still ahead.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Test
+     - Checks
+   * - ``refresh_after_rda``
+     - tREFI 1,000 nCK and tRFC 120 nCK. Two idle REFab per subchannel place the refresh
+       ticks. Then 12,000 requests, two reads to one full-line write, over the 32 banks and 8
+       rows of each subchannel. Queued writes keep rows open while reads wait, so refresh
+       PREabs come with some rows open and others just closed by RDA. No PREab may come before
+       the precharge point of an earlier RDA or WRA, and the test prints the first two early
+       ones after RDA and after WRA on each subchannel. It also fails if no PREab follows a tick that fell between an
+       RDA's ACT and its precharge point with 16 nCK to spare on each side, or if the model took
+       another number of RDA than the monitor logged.
+   * - ``sw_preab_after_rda``
+     - tRAS 100 nCK and tRC 126 nCK, so that an APB access fits ahead of the precharge point.
+       Eight reads of closed banks on both subchannels. Once the RDA is on DFI and counted by
+       the model, a PREab is written to ``SW_CMD`` and must be loaded before the precharge
+       point. The PREab must not come before that point, and ``SW_STATUS.busy`` and
+       ``IRQ_STATUS.sw_done`` must follow it.
+   * - ``phy_update_after_wra``
+     - Eight writes of closed banks on both subchannels. Once the WRA is on DFI and counted by
+       the model, the model requests a PHY update, which must be seen before the precharge
+       point (the later of WRA + CWL + BL/2 + tWR and ACT + tRAS). ``dfi_phyupd_ack`` must not
+       rise before that point.
+   * - ``sw_command_dram_reset``
+     - Bring-up to init mode, then ``DFI_CTRL`` = 0x2 and four cycles later an MRW of MR33 with
+       0x5A on subchannel 0. No command may be driven on either subchannel while its
+       ``o_dfi_reset_n`` is low, and ``SW_STATUS.busy`` must stay set over 60 register reads.
+       After ``DFI_CTRL`` = 0x3 the MRW must be driven once, reach MR33 of the model and set
+       ``IRQ_STATUS.sw_done``. The bring-up then ends with a write and a read on each port.
+
+Reads and updates around merges and DRAM reset
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Test
+     - Checks
+   * - ``forward_merge_behind_hits``
+     - ``AGE_LIMIT`` from ``+age_limit`` and one to three partial writes from ``+partials`` (2
+       by default). The list runs three at 512 and two at 1,024. Port 0 keeps up to 40 row-hit
+       reads of row 333 of bank 9 queued, one RD every two cycles with R always ready, so the
+       bank gets no PRE from tRTP. Partial writes to rows 200, 300 and 500 of bank 9 follow one
+       at a time, then a read of ID 4 served from the last of them and a read of ID 4 to row
+       400. Every read must finish within the bound computed from the registers as they read
+       back. The test fails as not reached unless each partial write's line takes exactly one
+       RD (its merge read) and at least eight reads are still pending when the forwarded read
+       completes.
+   * - ``phy_update_in_dram_reset``
+     - Open-page mode. A read leaves bank 9 of subchannel 0 open, ``CTRL.normal`` is cleared and
+       ``DFI_CTRL`` = 0x2 holds the DRAM in reset. The model then requests a PHY update, and
+       ``dfi_phyupd_ack`` must come within 261 cycles of the request (Update grant, at the
+       reset values) with ``o_dfi_reset_n`` still low. The test fails as not reached if the
+       DFI log shows bank 9 closed before the request. The DRAM is then brought up again and
+       each port writes and reads.
+   * - ``reads_across_dram_reset``
+     - Open-page mode. Lines 0 to 28 of row 50 of bank 9 on subchannel 0 are written with full
+       lines, each with its own data. A read of line 0 leaves the row open, and reads of the
+       other 28 lines are accepted. ``CTRL.normal`` is cleared, and once ``STATUS`` shows init
+       mode, ``DFI_CTRL`` = 0x2. ``o_dfi_reset_n`` must fall within 100 cycles, and 40 cycles
+       after it does ``DFI_CTRL`` = 0x3. Every read must complete within 4,000 cycles of the DRAM
+       reset ending, with its data and with no DRAM rule broken, and an ACT of row 50 must follow
+       the reset. The test fails as not reached if no read is pending when ``o_dfi_reset_n``
+       falls. Note that the subchannel model drops the data of an RD still in flight when
+       ``o_dfi_reset_n`` falls, so a burst given to the wrong read shows. With ``+hold_r`` (seed
+       2 in the list) RREADY is held low from the first of the 28 ARs until the DRAM reset ends.
+       The RDs then stop when the read data buffer is full, and the test waits 32 cycles with no
+       RD before it leaves normal mode, so that no burst is in flight at the reset. It fails as
+       not reached if every RD issued.
 
 Performance
 ~~~~~~~~~~~

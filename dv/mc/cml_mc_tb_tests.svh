@@ -1595,6 +1595,9 @@ class cml_mc_tb_runner;
 
   `include "cml_mc_tb_tests_queue.svh"
   `include "cml_mc_tb_tests_ras.svh"
+  `include "cml_mc_tb_tests_close.svh"
+  `include "cml_mc_tb_tests_age.svh"
+  `include "cml_mc_tb_tests_review.svh"
 
   // DISPATCH
   task run_test(input string name);
@@ -1610,7 +1613,11 @@ class cml_mc_tb_runner;
     if (name != "init_sequence") begin
       if (name == "mc5_stream_max_phy_latency") phy_latency = 64;
       if (!(name inside {"refresh_postpone", "timing_rules", "command_phases",
-                         "mc4_phase3_two_clock", "idle_read_latency", "mc9_update_limits"})) begin
+                         "mc4_phase3_two_clock", "idle_read_latency", "mc9_update_limits",
+                         "refresh_after_rda", "sw_preab_after_rda", "sw_command_dram_reset",
+                         "age_forward_merge", "age_random", "long_timing_random",
+                         "forward_merge_behind_hits", "phy_update_in_dram_reset",
+                         "reads_across_dram_reset"})) begin
         bring_up();
       end
     end
@@ -1654,6 +1661,16 @@ class cml_mc_tb_runner;
       "dfi_updates": test_dfi_updates();
       "mark_mid_traffic": test_mark_mid_traffic();
       "error_logs": test_error_logs();
+      "refresh_after_rda": test_refresh_after_rda();
+      "sw_preab_after_rda": test_sw_preab_after_rda();
+      "phy_update_after_wra": test_phy_update_after_wra();
+      "sw_command_dram_reset": test_sw_command_dram_reset();
+      "age_forward_merge": test_age_forward_merge();
+      "age_random": test_age_random();
+      "long_timing_random": test_long_timing_random();
+      "forward_merge_behind_hits": test_forward_merge_behind_hits();
+      "phy_update_in_dram_reset": test_phy_update_in_dram_reset();
+      "reads_across_dram_reset": test_reads_across_dram_reset();
       default: tb_fail($sformatf("unknown test %s", name));
     endcase
   endtask
