@@ -523,6 +523,10 @@ Measured results, from `make test` on the final RTL (PHY read latency 16 nCK unl
 | longest read wait during drains | the specification's bound, 1,506 cycles | 691 cycles | `drain_read_wait` |
 | longest read wait under a continuous write stream | the specification's bound | 592 cycles | `mc3_write_stream_read_bound` |
 | longest read wait during a partial write under heavy scrub | the specification's bound | 183 cycles | `mc10_scrub_rmw` |
+| longest read wait, random reads and writes at AGE_LIMIT 16, 32 and 128 | the specification's bound, 1,010, 1,026 and 1,122 cycles | 324, 311 and 426 cycles | `age_random` |
+| longest read wait, random reads and writes with long row timings (tRCD 37, tRAS 101, tRC 156, tRFC 835 nCK) | the specification's bound, 2,348 cycles | 1,041 cycles | `long_timing_random` |
+| wait of a forwarded read past its age limit whose merge read shares its bank with a later read of its ID | the specification's bound, 1,026 cycles at AGE_LIMIT 32 | 173 cycles | `age_forward_merge` |
+| longest read wait with a read served from the third of three partial writes to a bank under a row-hit stream | the specification's bound, 1,506 cycles at AGE_LIMIT 512 and 2,018 at 1,024 | 607 and 1,104 cycles | `forward_merge_behind_hits` |
 | refreshes owed at most, also across PHY updates at the limit | 4 | 4 | `refresh_postpone`, `mc9_update_limits` |
 | PHY update, request to acknowledge | the specification's bound, 261 cycles (380 with PRAC) | 22 cycles (147 with PRAC, at the refresh limit) | `dfi_updates`, `mc9_update_limits` |
 | RAA of the hammered bank | at most RAAMMT (40 in the test) | 40 | `rfm_hammer` |
@@ -534,8 +538,8 @@ Measured results, from `make test` on the final RTL (PHY read latency 16 nCK unl
 | error on the marked device plus one other device, not flagged | none | 0 at the top, 0 of 5,875,200 in the unit test | `mc8_marked_plus_one`, unit `cml_mc_ecc_tb` |
 | two-device errors miscorrected, unmarked | 8 of 255 per pair (3.14%) in the specification | 3.59% and 3.39% (8,192 words each); 91,800 of 2,926,125 in the unit test | `two_device_rate`, unit `cml_mc_ecc_tb` |
 | scrub write-back raced by host writes | the host's data survives | 8 of 8 directed rounds cancelled, random phases clean | `mc1_scrub_write_race` |
-| worst setup slack at 400 MHz, slow corner, before placement | at least 0 | -454.6 ps on the complete controller (total negative slack -2,698,443 ps); -770.1 ps at the second attempt on the main path and -2,623.6 ps at the first. The worst path runs from the write queue's op queue through its data-ready flags and pick, the scheduler's issue, and the write queue's merge and allocation into its pick's age counters | `make mc_synth` |
-| standard-cell area, macros excluded | none stated | 71,989.1 um2 on the complete controller: write queues 33,593.4, DFI units 10,117.7, schedulers 10,066.5, read queues 9,077.7, host units 5,733.7, registers 2,299.8, scrub 1,074.0, clear merge 13.8 (two instances of each per-subchannel unit), and 4,450.3 um2 of RAM tiles | `make mc_synth` |
+| worst setup slack at 400 MHz, slow corner, before placement | at least 0 | -340.2 ps (total negative slack -1,691,587 ps) on the RTL with the fixes of design review rows MC31 to MC33 and before those of MC34 to MC36; -454.6 ps on the complete controller before them, -770.1 ps at the second attempt on the main path and -2,623.6 ps at the first. The worst path runs from the write queue's op queue through its data-ready flags and pick, the scheduler's issue, and the write queue's merge and allocation into its pick's age counters | `make mc_synth` |
+| standard-cell area, macros excluded | none stated | 72,197.6 um2 on the same RTL: write queues 33,474.7, schedulers 10,296.4, DFI units 10,159.4, read queues 9,157.3, host units 5,733.7, registers 2,275.8, scrub 1,074.0, clear merge 13.8 (two instances of each per-subchannel unit), and 4,450.3 um2 of RAM tiles | `make mc_synth` |
 
 The rate tests pass when the measured rate lies within four standard deviations of the
 specification's.
@@ -601,27 +605,28 @@ None of the rows is a hang.
 | poisoned word with a further bit error | Decodes as correctable and is miscorrected, the usual limit of SECDED. |
 | line coverage | Verilator counts statement blocks, so continuous assignments are not measured by `make coverage`. |
 | netlist test payloads | `make netlist` checks response and address fields (`o_s_bresp`, `o_s_rresp`, `o_s_rlast`, the IDs, `o_hint_bank`, the master address and data) only while their valid is high. They are unknown until first use after reset, which AXI allows. |
-| memory controller: clock | `make mc_synth` misses 400 MHz at the slow corner before placement after its two attempts: -2,623.6 ps at the first, -770.1 ps at the second (total negative slack from -46,953,232 to -9,874,367 ps), so the miss is listed here. For the second attempt the scheduler's timing counters update from the registered command one cycle later, with the flags of the next cycle masked by a shallow decode of that command, the write queue's pick is registered, and the scheduler no longer rechecks the read queue's pick. The worst path now runs inside the write queue and the read queue: write data buffer state, write queue data ready, the read queue's copy-ready and pick, the scheduler's choice, the write queue's merge and allocation on the same cycle's issue, into its pick's age counters. The -770.1 ps was measured on the main path with the new scheduler. On the complete controller the figure is -454.6 ps (total -2,698,443 ps), with the worst path from the write queue's op queue through its data-ready flags, its pick, the scheduler's issue and its merge and allocation into the pick's age counters. That run read the RTL before the last two write-queue changes (the merge-read slots and two assertions) and the patrol catch-up of the scrub unit, and its timing step was run by hand after the make target was stopped with the layout. |
+| memory controller: clock | `make mc_synth` misses 400 MHz at the slow corner before placement after its two attempts: -2,623.6 ps at the first, -770.1 ps at the second (total negative slack from -46,953,232 to -9,874,367 ps), so the miss is listed here. For the second attempt the scheduler's timing counters update from the registered command one cycle later, with the flags of the next cycle masked by a shallow decode of that command, the write queue's pick is registered, and the scheduler no longer rechecks the read queue's pick. The worst path now runs inside the write queue and the read queue: write data buffer state, write queue data ready, the read queue's copy-ready and pick, the scheduler's choice, the write queue's merge and allocation on the same cycle's issue, into its pick's age counters. The -770.1 ps was measured on the main path with the new scheduler. On the complete controller the figure is -454.6 ps (total -2,698,443 ps), with the worst path from the write queue's op queue through its data-ready flags, its pick, the scheduler's issue and its merge and allocation into the pick's age counters. A later run, on the RTL with the fixes of design review rows MC31 to MC33, gave -340.2 ps (total -1,691,587 ps) with the same worst path. The fixes of MC34 to MC36 (the kept merge read's place in the read queue's age order, the DRAM reset closing every bank, the DRAM reset waiting for reads on the DFI) came after it and have not been synthesized. |
 | memory controller: mutants | The controller's 30 rows (M40 to M69, draw 5, 15 in control logic) run in `make mutants`: 28 killed and 2 waived (M40, M59), each a reset value that no reachable state reads. Two of the killed rows (M47, M48) survived the first run and are now killed by assertions added for them in the write queue (the data RAM is enabled only for an access, a free entry waits for no merge read). The limit of two waivers is counted per block, so the slice and the controller have two each. Neither waiver was tried with eqy. |
 | memory controller: coverage and proofs | `make coverage` and `make formal` cover only the slice. No line, branch or cover-point figure and no proof exists for the controller. |
 | memory controller: writes below the drain mark | Once a drain has ended at the low watermark, the writes left in the queue issue only when no host read waits, so under a steady read stream they can stay queued without bound. The data is still correct, because reads are served from the queue, but its bank clear waits as long. |
 | memory controller: software command wait | While reads keep reaching their age limit, a waiting software command is held, with no stated bound. The bound on a read's wait assumes that software issues no command. |
 | memory controller: PHY latency ranges | `t_phy_wrlat` must be 16 to 36 and `t_rddata_en` 4 to 48. Outside these ranges the DFI unit places data wrongly and only a simulation assertion reports it. The return buffer of sixteen lines is exactly enough at the largest PHY read latency of 64 nCK, with no margin (`mc5_stream_max_phy_latency` measures 85.5% against 85%). |
-| memory controller: software rules not guarded | The controller does not guard against software clearing `dfi_reset_n` or `init_start` in normal mode, writing a map mask while a request is outstanding, setting `DRAIN.high` above 48 or below `DRAIN.low`, or issuing a REFab while four refreshes are already pulled in. The specification forbids each. |
+| memory controller: software rules not guarded | The controller does not guard against software clearing `dfi_reset_n` or `init_start` in normal mode, writing a map mask while a request is outstanding, setting `DRAIN.high` above 48 or below `DRAIN.low`, issuing a REFab while four refreshes are already pulled in, or setting `t_ras` no larger than `t_rcd`. The specification forbids each. |
 | memory controller: command encoding and timing sources | The command encoding table and the DDR5-3200 figures of the timing table were written from a reading of the DDR5 standard (JESD79-5) that the search tools here could not confirm against the standard's own tables. tCCD_L_WR is the cautious 32 nCK, and tRTW is derived. |
 | memory controller: subchannel model | RD and WR carry no row, so an access to a wrong row shows up only as wrong data in the reference model. Stored data survives a controller reset in the model. A fault takes effect at the RD command, so a fault injected between a RD and its data is not seen. The PRAC alert is simplified: it goes low the cycle after the ACT that reaches the row threshold, the back-off's RFMs reset every row at or above it, and the alert's minimum pulse width and alert-to-alert delay are not modelled. The model fails a back-off whose last RFMab comes after the alert's cycle plus `abo_window`, while the specification allows that deadline to move by a running all-bank hold and by update-window cycles; no test has met that case. The model file is one module of about 1,400 lines, past the 600-line guide. |
-| memory controller: top-level testbench | The bank clear check allows a window of 16 cycles around each WR, and the drain test allows 38 to 44 entries at a drain's start and 5 to 10 at its end. The data of poisoned words is not compared. The PHY model never spreads a burst's read phases in the top-level tests. No top-level test writes `MAP_MASK` or checks `MAP_STATUS.bad` (the registers' unit testbench does). `same_id_line_reorder` never reached the inverted order in its eight rounds, because a write to a line is held while a forwarded read of it waits, and it accepts either order. In `rfm_hammer` every RFM was forced, so the RFM issued at RAAIMT in a free slot is shown only by the scheduler's unit test. The 32-bit counts are not driven to saturation anywhere, and `DEVICE_CE_COUNT` saturation only in the registers' unit test. The rate tests pass within four standard deviations of the specification's rate. |
+| memory controller: top-level testbench | The bank clear check allows a window of 16 cycles around each WR, and the drain test allows 38 to 44 entries at a drain's start and 5 to 10 at its end. The data of poisoned words is not compared. The PHY model never spreads a burst's read phases in the top-level tests. No top-level test writes `MAP_MASK` or checks `MAP_STATUS.bad` (the registers' unit testbench does). `same_id_line_reorder` never reached the inverted order in its eight rounds, because a write to a line is held while a forwarded read of it waits, and it accepts either order. In `rfm_hammer` every RFM was forced, so the RFM issued at RAAIMT in a free slot is shown only by the scheduler's unit test. The 32-bit counts are not driven to saturation anywhere, and `DEVICE_CE_COUNT` saturation only in the registers' unit test. The rate tests pass within four standard deviations of the specification's rate. The bound on a read's wait is checked from the AR handshake, so a read that is never accepted is caught only by the 20,000-cycle watchdog, and tests with the bound on send no error bursts, because its E term is not modelled. The subchannel model takes an update window's rule strictly: every bank must be closed by the first DRAM clock of the cycle in which the window rises. `refresh_after_rda` reaches a refresh PREab inside an RDA's row cycle under random traffic (23 to 27 times per subchannel), not by a single timed read. |
 | memory controller: two reads of one line | Two reads of one line that are outstanding together may see concurrent writes in different orders, even with the same ID. The protocol model found this and the specification now states it. The slice never has two reads of one line outstanding. |
 | memory controller: repeated testbench code | The controller's AXI and APB masters and parts of its reference model repeat the slice's bus-functional models with other widths (about 20 runs of six or more lines in the AXI master alone), and the DFI and ECC unit testbenches share their set-up. One parameterized model per bus would serve both blocks. |
 | memory controller: scrub under write-only traffic | The scheduler stays in write mode while no host read waits and the write queue is not empty, so a steady stream of writes alone holds the scrub read, and the patrol, back without bound. The scrub read has no age limit, so the specification gives no bound in cycles on a line's visit gap, only the pass period plus the read's own delay. |
 | memory controller: demand write-back | With a failed device that is not yet marked, nearly every host read asks for a demand write-back, and most requests are dropped (and counted) while the four-entry queue of each subchannel is full. A write-back is cancelled by a write queue entry of its line up to the entry's release, even when that entry has issued, which can drop a safe write-back. |
 | memory controller: merge reads in flight | At most three read-modify-write reads are in flight per subchannel since the op-queue fix (design review MC27), which caps the rate of partial writes. That cap was not measured. The unit case `check_rmw_landing_burst` does not fail on the old RTL, so the fix is shown only by `mc1_scrub_write_race`. |
+| memory controller: merge-read order in the write queue | Among entries with a waiting forwarded read, the write queue offers the merge read of the oldest entry first, not that of the entry whose reader came first. A read served from a young partial write can therefore wait behind the merge reads of older partial writes that younger reads are waiting for, one row cycle each at the age limit, beyond the specification's bound on a read's wait. This was found by reasoning and no test builds it. Offering entries in the order of their first waiting reader would close it. |
 | memory controller: forced RFM count | No signal tells the scheduler that an ACT waits for a bank, so every RFM issued because a bank reached RAAMMT counts as forced. |
 | memory controller: back-off limits | Two or four RFMab per back-off at the reset `t_rfmab` (118 cycles apart) do not fit the 8-bit `abo_window`, so such settings need a shorter `t_rfmab`. Back-off RFMs go ahead of a refresh at its limit, so the refresh rule holds only while alerts come at least ceil(`t_rfmab`/4) + 8 cycles apart, as the specification states. |
 | memory controller: marked decoding | With a device marked, a single-symbol error on any other device is detected, not corrected (one erasure leaves one check symbol). An error on the marked device together with an error on one other device is reported as poison instead of detected for 1 in 255 error values, with RUSER set either way, so the logs count those words as poison. A poisoned word with an error on an unmarked device other than the marked one decodes as a correction for 90 of 22,950 patterns (0.39%), as the specification states. |
 | memory controller: update response register | The register records the PHY's response time and is not read by the controller. Software must check that the PHY's figure covers the specification's acknowledge bound (261 cycles at reset timing, 380 with PRAC). |
 | memory controller: mixed-traffic bus figure | The registered write pick, added for timing, lowered the data bus figure under the 2:1 mix from 87.6% to 78.5% (target 60%). |
-| memory controller: second half not reviewed | The plan of the second half (marking, scrub, refresh management, back-off, updates) had no review by someone outside it, and no Murphi model covers scrub and its cancel rule. The faults found while it was built are design review rows MC25 to MC30. |
+| memory controller: second half not reviewed | The plan of the second half (marking, scrub, refresh management, back-off, updates) had no review by someone outside it, and no Murphi model covers scrub and its cancel rule. The faults found while it was built are design review rows MC25 to MC30. The fixes of design review rows MC34 to MC36 had no review by someone outside them. |
 | memory controller: testbench build times | `cml_mc_ddr5_model_tb` and `cml_mc_csr_tb` take about 4 and 3 minutes to build with Verilator, because their tasks are called from many places and Verilator copies a task's body into each. The host testbench had the same cause and now builds in under a minute. |
 | system test | `sys` runs no reset in traffic and no DRAM fault injection, and no fault was planted to show that its split or clear checks catch a broken path. It seeds and reads DRAM through the subchannel model's back door, and checks the clears from start to end, not each one's timing against its WR. |
 | CI length | The CI run took 19 min 32 s on 8 cores. On 2 cores it has not been measured. The controller's subchannel-model and register unit testbenches are now the longest builds (see their row). |
