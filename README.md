@@ -145,7 +145,7 @@ placement, at the slow corner, with no wire load.
 | idle read miss, AR handshake to the first R beat and to RLAST, memory latency 52 cycles | none stated | 64 and 65 cycles (165 ns to RLAST); 68 and 69 cycles (175 ns) before the early return | `make test` (`miss_stream_bandwidth_ids`) |
 | fill bandwidth, read misses with random IDs, memory latency 52 cycles | no limit | 27.88 bytes a cycle (11.15 GB/s); 23.31 before the early return | `make test` (`miss_stream_bandwidth`) |
 | write-back throughput, eviction-heavy traffic | none stated | 5.6 GB/s (14.01 bytes a cycle) | `make test` (`eviction_heavy`) |
-| CI, `bash .ci/run` on a clean clone with an empty HOME, 8 cores, both blocks | at most 30 minutes | 19 min 32 s, exit 0, 212 passed and no known issue among the tests (the longest build was 462 s); coverage 362 s (slice only), mutants 198 s (62 killed, 4 waived, both blocks), formal 47 s (20 proved). One synthesis job (`make mc_synth`, one core) ran beside it | `.ci/run` |
+| CI, `bash .ci/run` on a clean clone with an empty HOME, 8 cores, both blocks | at most 30 minutes | 13 min 27 s, exit 0, 237 passed and no known issue among the tests (the longest build was 286 s); coverage 233 s (slice only), mutants 178 s (62 killed, 4 waived, both blocks), formal 34 s (20 proved), with nothing else running | `.ci/run` |
 
 The bank figure depends on how the fifteen peer slices write, which the specification does
 not give. On the die of the specification the sixteen slices are copies of one build, so the
@@ -629,4 +629,4 @@ None of the rows is a hang.
 | memory controller: second half not reviewed | The plan of the second half (marking, scrub, refresh management, back-off, updates) had no review by someone outside it, and no Murphi model covers scrub and its cancel rule. The faults found while it was built are design review rows MC25 to MC30. The fixes of design review rows MC34 to MC36 had no review by someone outside them. |
 | memory controller: testbench build times | `cml_mc_ddr5_model_tb` and `cml_mc_csr_tb` take about 4 and 3 minutes to build with Verilator, because their tasks are called from many places and Verilator copies a task's body into each. The host testbench had the same cause and now builds in under a minute. |
 | system test | `sys` runs no reset in traffic and no DRAM fault injection, and no fault was planted to show that its split or clear checks catch a broken path. It seeds and reads DRAM through the subchannel model's back door, and checks the clears from start to end, not each one's timing against its WR. |
-| CI length | The CI run took 19 min 32 s on 8 cores. On 2 cores it has not been measured. The controller's subchannel-model and register unit testbenches are now the longest builds (see their row). |
+| CI length | The CI run took 13 min 27 s on 8 cores. On 2 cores it has not been measured. The controller's subchannel-model and register unit testbenches are now the longest builds (see their row). |
