@@ -311,3 +311,15 @@ not built in this release say so in the last column.
      - ``o_dfi_reset_n`` falls only once no read command is registered and the tag queue is
        empty.
      - ``reads_across_dram_reset``, unit ``cml_mc_dfi_tb``
+   * - MC37
+     - At AGE_LIMIT 16, one-beat partial writes go to 48 rows of one bank, then 20 reads of 20
+       other rows of that bank, a read R of the 48th write's line and reads of the 1st to 47th
+       writes' lines. The write queue offers the merge read of the oldest entry with a waiting
+       forwarded read, whatever the age of that read, so the later reads put 41 merge reads
+       ahead of R's. R completes 1,267 cycles after its AR handshake against a bound of 1,010.
+     - medium
+     - Entries with a waiting forwarded read offer their merge reads in the order in which
+       their first reader was counted, and the other entries follow, oldest first. A queue of
+       30 entry numbers in the write queue's pick keeps that order.
+     - ``merge_order_bound`` (seeds 1 and 2), unit ``cml_mc_wrq_tb``
+       (``check_rmw_first_read_order``)

@@ -2153,12 +2153,17 @@ bound is 512 + 680 + 250 + 64 = 1,506 cycles. The terms come from these rules:
   an earlier read of its ID holds back no column command until that read has issued.
 - Reads at the age limit are served oldest first. Each of the at most 31 older reads costs at
   most one row cycle of one bank (``t_rc``), and the read itself one more.
-- A read served from a partial write waits for that entry's merge read. While a forwarded
-  read at the age limit waits, the merge read in the kept entry counts as at the age limit and
-  goes ahead of every read younger than the forwarded read. The merge read that holds the kept
-  entry at the read's AR handshake is one of the 31 older reads, and a forwarded read needs no
-  row cycle of its own, so the merge read offered next and the read's own add at most two row
-  cycles.
+- A read served from a partial write waits for that entry's merge read. The write queue
+  requests merge reads one at a time. Entries that a forwarded read waits for go first, ordered
+  by the oldest such read of each, and the other entries follow, oldest first. While a
+  forwarded read at the age limit waits, the merge read in the kept entry counts as at the age
+  limit and goes ahead of every read younger than the forwarded read.
+- At the end of the cycle in which the read enters the read queue, at most two merge reads are
+  committed ahead of its own: one in the kept entry, which counts as one of the 31 older reads,
+  and one requested from the write queue. Each merge read requested later and ahead of the
+  read's own is the one that a different older forwarded read waits for, and a forwarded read
+  needs no row cycle of its own. The requested merge read and the read's own therefore add at
+  most two row cycles.
 - At most two refreshes (with the precharge before each) fall into that time, because a
   refresh owed at the postponement limit goes first.
 - The term 64 covers the command, the read latency, the PHY read latency, decoding and the

@@ -558,7 +558,8 @@ Write queue
 
 ``cml_mc_wrq`` holds ``WRQ_ENTRIES`` (48) writes per subchannel. The control state of an entry
 is kept in flops: line address, byte-valid mask, poison per word, issue and read-modify-write
-state, the count of reads that will copy it, row-hit flags and an age counter. The line data sits
+state, the count of reads that will copy it, row-hit flags and an age counter. A queue of up to
+30 entry numbers keeps the order of merge reads behind forwarded reads. The line data sits
 in one 48 by 512-bit single-port RAM behind ``cml_sram_1p``, one line per row, so every buffer
 access moves a whole line. The macros have no write mask, so a write that keeps some bytes of a
 row is done as a read of the row followed by a write of the merged line. The queue is split into
@@ -676,14 +677,27 @@ Read-modify-write
 ~~~~~~~~~~~~~~~~~
 
 - An entry whose mask is not full asks for its line through ``o_rmw_valid``, ``o_rmw_addr`` and
-  ``o_rmw_entry``. One request is offered at a time, for the oldest such entry, and it is held
+  ``o_rmw_entry``. One request is offered at a time, in the order given below, and it is held
   until ``i_rmw_ready``.
 - A write that fills the mask before the request is offered cancels the request. Once the
   request is offered, the entry waits for the data even if later writes fill the mask.
-- When several entries need their line, an entry with a counted reader is offered first, and
-  the oldest one wins within each group. A forwarded read then waits only for the merge reads
-  already requested and those of older entries with a counted reader, whatever the number of
-  older partial writes (design-review row MC19).
+- When several entries need their line, the entries with a counted reader are offered first,
+  in the order in which their first reader was counted, and the others follow, oldest first.
+  A forwarded read then waits only for the merge reads already requested and those of entries
+  whose first reader came before it, whatever the number or the age of the other partial
+  writes (design-review rows MC19 and MC37).
+- The reader order is a shift queue of ``RDQ_HOST_ENTRIES`` (30) entry numbers in
+  ``cml_mc_wrq_pick``, filled from slot 0. An entry joins it when a counted look-up finds it
+  with no reader and its merge read is still due at the end of that cycle. It leaves from slot
+  0 when its merge read is taken into the request register. The readers of such an entry cannot
+  copy before its data lands, and writes to its line are held, so its own merge read is the
+  only way out. Every queued entry has its own forwarded read in one of the 30 host entries of
+  the read queue, which bounds the depth.
+- Slot 0 is offered while the queue is not empty, and the age matrix picks the oldest entry
+  that needs its line otherwise. The request path thus gains only a two-way select, and none
+  of the new logic lies on the path from ``o_data_ready`` through the command pick and the
+  scheduler. The queue costs 210 flops per subchannel, where a second age matrix ordered by
+  first reader would cost 2,304.
 - Beat 0 is kept in a register until beat 1 arrives, which can be any number of cycles later
   because the PHY may spread a burst. Intake is held from the cycle after beat 0 up to and
   including the cycle of beat 1, so a host write and the landing never meet on the line-write
@@ -737,6 +751,9 @@ and bank counts never wrap and match the entries, that a clear goes out only for
 unissued entry, that read-modify-write beats arrive in order for an entry that waits for them,
 that no write merges into an entry with a counted reader while its data is not ready,
 that the line-write and copy queues never overflow, and that two write data beats never meet.
+The reader order is asserted to be packed from slot 0, never to overflow, to hold each entry at
+most once and to hold exactly the entries with a counted reader whose merge read is due. The
+merge read offered must be one that is due.
 A write-back is asserted to be a whole line, never taken with a host write, never merged and
 never taken while an unissued entry of its line exists.
 
@@ -745,18 +762,21 @@ Unit test
 
 ``cml_mc_wrq_tb`` checks the queue against an entry model built from the rules above. It drives
 random full, partial and poisoned writes to a pool of 24 lines over 8 banks, scrub write-backs,
-look-ups with and without ``i_lookup_count``, copies with random ``i_copy_ready``,
-read-modify-write data with poisoned words and random bank events, ready flags and issues. DRAM data and WR data never overlap on the modelled bus. Each cycle it
-compares the look-up answer, ``o_data_ready``, ``o_count``, the pick (against the model's pick
-of the cycle before), ``o_hit_pending``, the write data at n+2 and n+3, the clears and every copy beat. A copy beat must equal the line of
-some version of its entry no older than the look-up. After each phase the queue is drained, and
-every line in DRAM must equal all accepted writes applied in order. A write taken into the
-newest entry of its line while the model holds a counted read and an incomplete line there is
-an error. A write-back is offered only for a line without an unissued entry and withdrawn when a
-host write to its line is taken first, as the scrub unit does. ``o_wb_ready`` must be low while
-a host write is offered or every entry is held, and must not stay low for 100 cycles otherwise.
-The run fails unless write-backs were taken, held behind host writes, withdrawn and taken over an
-issued entry of the line, and unless uncounted look-ups hit. The directed tests are:
+look-ups with and without ``i_lookup_count``, copies with random ``i_copy_ready``, read-modify-write
+data with poisoned words and random bank events, ready flags and issues. DRAM data and WR data never
+overlap on the modelled bus. Each cycle it compares the look-up answer, ``o_data_ready``,
+``o_count``, the pick (against the model's pick of the cycle before), ``o_hit_pending``, the write
+data at n+2 and n+3, the clears and every copy beat. Each new merge read request must be the model's
+choice by the order above, made from the state of the cycle in which it was taken. A copy beat must
+equal the line of some version of its entry no older than the look-up. After each phase the queue is
+drained, and every line in DRAM must equal all accepted writes applied in order. A write taken into
+the newest entry of its line while the model holds a counted read and an incomplete line there is an
+error. A write-back is offered only for a line without an unissued entry and withdrawn when a host
+write to its line is taken first, as the scrub unit does. ``o_wb_ready`` must be low while a host
+write is offered or every entry is held, and must not stay low for 100 cycles otherwise. The run
+fails unless write-backs were taken, held behind host writes, withdrawn and taken over an issued
+entry of the line, unless uncounted look-ups hit, and unless some merge read went ahead of an older
+entry with a counted reader. The directed tests are:
 
 - A counted read is held while its entry issues and new writes fill all 48 entries.
 - A forwarded read waits while one-beat writes to its line come every cycle, and must be copied
@@ -765,10 +785,15 @@ issued entry of the line, and unless uncounted look-ups hit. The directed tests 
   the full rate, and must be copied within 20 cycles.
 - Four partial writes wait with the oldest one's merge read offered. A read then looks up the
   youngest, whose merge read must be offered next.
+- Six partial writes wait with the oldest one's merge read offered and held
+  (``check_rmw_first_read_order``). Reads are counted on the 5th, 2nd, 6th and 3rd entries, in
+  that order, and then once more on the 2nd. The merge reads must follow in the order 5th,
+  2nd, 6th, 3rd and then 4th.
 - Random traffic in which beat 1 of one merge read in ten comes 2 to 21 cycles after beat 0.
 
-With seed 1, 1,062 write-backs were taken, 31 of them over an issued entry of their line, 125
-offers were withdrawn after a host write to their line, and 1,283 uncounted look-ups hit.
+With seed 1, 675 write-backs were taken, 21 of them over an issued entry of their line, 83 offers
+were withdrawn after a host write to their line, 1,713 uncounted look-ups hit, and 10 merge reads
+went ahead of an older entry with a counted reader.
 
 Scheduler
 ---------

@@ -315,6 +315,19 @@ module cml_mc_wrq
 
   assign rmw_load = rmw_pick_valid && rmw_room && (!rmw_valid_r || i_rmw_ready);
 
+  // The pick also reads the next state, so an entry whose need ends in the cycle of its first
+  // counted look-up stays out of the reader order.
+  logic [WRQ_ENTRIES-1:0] rmw_need_nxt;
+
+  always_comb begin
+    rmw_need_nxt = rmw_need_r;
+    if (rmw_load) rmw_need_nxt[rmw_pick_entry] = 1'b0;
+    if (accept) begin
+      if (new_mask == '1) rmw_need_nxt[target] = 1'b0;
+      if (alloc) rmw_need_nxt[target] = new_mask != '1;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       rmw_valid_r <= 1'b0;
@@ -353,22 +366,16 @@ module cml_mc_wrq
       if (wr_read_valid) data_read_r[wr_read_entry] <= 1'b1;
       held_r <= held_r & ~release_now;
 
-      if (rmw_load) begin
-        rmw_need_r[rmw_pick_entry] <= 1'b0;
-        rmw_wait_r[rmw_pick_entry] <= 1'b1;
-      end
+      rmw_need_r <= rmw_need_nxt;
+      if (rmw_load) rmw_wait_r[rmw_pick_entry] <= 1'b1;
       if (rmw_land) rmw_wait_r[land_entry] <= 1'b0;
 
-      if (accept) begin
-        if (new_mask == '1) rmw_need_r[target] <= 1'b0;
-        if (alloc) begin
-          held_r[target]      <= 1'b1;
-          issued_r[target]    <= 1'b0;
-          data_read_r[target] <= 1'b0;
-          rmw_need_r[target]  <= new_mask != '1;
-          rmw_wait_r[target]  <= 1'b0;
-          newest_r            <= (newest_r & ~line_match) | free_first;
-        end
+      if (alloc) begin
+        held_r[target]      <= 1'b1;
+        issued_r[target]    <= 1'b0;
+        data_read_r[target] <= 1'b0;
+        rmw_wait_r[target]  <= 1'b0;
+        newest_r            <= (newest_r & ~line_match) | free_first;
       end
     end
   end
@@ -467,7 +474,10 @@ module cml_mc_wrq
       .i_bank_open    (bank_open_r),
       .i_bank         (entry_bank),
       .i_rmw_need     (rmw_need_r),
+      .i_rmw_need_next(rmw_need_nxt),
       .i_has_reader   (has_reader),
+      .i_reader_add   (reader_add),
+      .i_rmw_load     (rmw_load),
       .i_can_act      (i_can_act),
       .i_can_pre      (i_can_pre),
       .i_can_cas      (i_can_cas),

@@ -16,7 +16,10 @@ module cml_mc_wrq_pick
     input logic [WRQ_ENTRIES-1:0] i_bank_open,
     input dbank_t i_bank[WRQ_ENTRIES],
     input logic [WRQ_ENTRIES-1:0] i_rmw_need,
+    input logic [WRQ_ENTRIES-1:0] i_rmw_need_next,  // rmw_need after this cycle
     input logic [WRQ_ENTRIES-1:0] i_has_reader,  // a forwarded read waits for the entry
+    input logic [WRQ_ENTRIES-1:0] i_reader_add,  // a look-up counts a reader in this cycle
+    input logic i_rmw_load,  // the merge read on offer is taken
 
     // Ready flags
     input logic [DBANKS-1:0] i_can_act,
@@ -189,28 +192,90 @@ module cml_mc_wrq_pick
   assign o_pick_last_hit = pick_last_hit_r;
 
   // READ-MODIFY-WRITE ORDER
-  // Entries that a forwarded read waits for go first, so the read is not held behind every
-  // older partial write of the queue.
-  logic [WRQ_ENTRIES-1:0] rmw_read_set;
-  logic [WRQ_ENTRIES-1:0] rmw_one_hot;
+  // Entries that a forwarded read waits for go first, in the order of their first counted
+  // reader, and the rest follow oldest first. An entry leaves the reader order only through its
+  // own merge read, because its readers cannot copy and writes to its line are held until then.
+  localparam int unsigned ORDER_DEPTH = RDQ_HOST_ENTRIES;  // each entry has its read queued
 
-  assign rmw_read_set = i_rmw_need & i_has_reader;
-  assign rmw_one_hot  = oldest_of((rmw_read_set != '0) ? rmw_read_set : i_rmw_need);
-  assign o_rmw_valid  = i_rmw_need != '0;
-  assign o_rmw_entry  = encode(rmw_one_hot);
+  logic [ORDER_DEPTH-1:0] order_valid_r;  // filled from slot 0 up
+  wrq_idx_t order_entry_r[ORDER_DEPTH];
+  logic [WRQ_ENTRIES-1:0] first_reader;
+  logic order_push;
+  wrq_idx_t order_push_entry;
+  logic order_pop;
+  logic [ORDER_DEPTH-1:0] order_kept;
+  logic [ORDER_DEPTH-1:0] order_slot;
+
+  assign first_reader = i_reader_add & ~i_has_reader & i_rmw_need_next;
+  assign order_push = first_reader != '0;
+  assign order_push_entry = encode(first_reader);
+  assign order_pop = i_rmw_load && order_valid_r[0];
+  assign order_kept = order_pop ? order_valid_r >> 1 : order_valid_r;
+  assign order_slot = ~order_kept & {order_kept[ORDER_DEPTH-2:0], 1'b1};
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) order_valid_r <= '0;
+    else order_valid_r <= order_kept | (order_push ? order_slot : '0);
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int i = 0; i < ORDER_DEPTH; i++) begin
+      if (order_push && order_slot[i]) order_entry_r[i] <= order_push_entry;
+      else if (order_pop && i < ORDER_DEPTH - 1) order_entry_r[i] <= order_entry_r[i+1];
+    end
+  end
+
+  // Pick
+  logic [WRQ_ENTRIES-1:0] rmw_oldest;
+
+  assign rmw_oldest  = oldest_of(i_rmw_need);
+  assign o_rmw_valid = i_rmw_need != '0;
+  assign o_rmw_entry = order_valid_r[0] ? order_entry_r[0] : encode(rmw_oldest);
 
   // ASSERTIONS
 `ifndef SYNTHESIS
   a_pick_one_hot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pick_valid |-> $onehot(pick_one_hot));
   a_rmw_one_hot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rmw_valid |-> $onehot(rmw_one_hot));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rmw_valid |-> $onehot(rmw_oldest));
   a_alloc_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_alloc_valid |-> !i_held[i_alloc_entry]);
   a_complete_waiting :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (i_complete & ~i_waiting) == '0 && (i_waiting & ~i_held) == '0);
+
+  // Reader order
+  logic [WRQ_ENTRIES-1:0] order_set;
+  logic                   order_twice;
+
+  always_comb begin
+    order_set   = '0;
+    order_twice = 1'b0;
+    for (int i = 0; i < ORDER_DEPTH; i++) begin
+      if (order_valid_r[i]) begin
+        order_twice = order_twice || order_set[order_entry_r[i]];
+        order_set[order_entry_r[i]] = 1'b1;
+      end
+    end
+  end
+
+  a_order_packed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ((order_valid_r + 1'b1) & order_valid_r) == '0);
+  a_order_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) order_push |-> order_slot != '0);
+  a_order_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !order_twice);
+  a_order_is_reader_set :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      order_set == (i_rmw_need & i_has_reader));
+  a_order_first_reader_one_hot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(first_reader));
+  a_rmw_pick_needed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rmw_valid |-> i_rmw_need[o_rmw_entry]);
+  a_rmw_load_offered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rmw_load |-> o_rmw_valid);
 `endif
 
 endmodule

@@ -168,6 +168,7 @@ module cml_mc_wrq_tb;
   int m_readers[WRQ_ENTRIES];
   rmw_e m_rmw[WRQ_ENTRIES];
   int m_rmw_since[WRQ_ENTRIES];
+  int m_first_read[WRQ_ENTRIES];  // rank of the first read counted while the merge read is due
   int m_complete_since[WRQ_ENTRIES];
   logic [MC_LINE_STRB_W-1:0] m_mask[WRQ_ENTRIES];
   logic [MC_LINE_W-1:0] m_data[WRQ_ENTRIES];
@@ -175,6 +176,7 @@ module cml_mc_wrq_tb;
   int m_versions[WRQ_ENTRIES][$];  // versions of the entry's line, oldest first
   int newest[LINES];  // entry a look-up must find, or -1
   int serial_next = 0;
+  int first_read_next = 0;
 
   // Versions: whole-line snapshots that a copy may return
   logic [MC_LINE_W-1:0] v_data[int];
@@ -217,6 +219,35 @@ module cml_mc_wrq_tb;
 
   function automatic bit model_whole(input int e);
     return m_held[e] && m_mask[e] == '1 && m_rmw[e] != RMW_ASKED;
+  endfunction
+
+  // Merge read taken next: entries with a counted read in the order of their first one, then
+  // the rest oldest first.
+  function automatic int model_rmw_next();
+    int want;
+    want = -1;
+    for (int e = 0; e < WRQ_ENTRIES; e++) begin
+      if (!m_held[e] || m_rmw[e] != RMW_NEED) continue;
+      if (want < 0) want = e;
+      else if ((m_readers[e] != 0) != (m_readers[want] != 0)) begin
+        if (m_readers[e] != 0) want = e;
+      end else if (m_readers[e] != 0) begin
+        if (m_first_read[e] < m_first_read[want]) want = e;
+      end else if (m_serial[e] < m_serial[want]) begin
+        want = e;
+      end
+    end
+    return want;
+  endfunction
+
+  // An older entry with a counted read waits behind the next merge read
+  function automatic bit model_rmw_reorder(input int want);
+    if (want < 0 || m_readers[want] == 0) return 0;
+    for (int e = 0; e < WRQ_ENTRIES; e++) begin
+      if (m_held[e] && m_rmw[e] == RMW_NEED && m_readers[e] != 0 && m_serial[e] < m_serial[want])
+        return 1;
+    end
+    return 0;
   endfunction
 
   // BANK MODEL
@@ -270,6 +301,7 @@ module cml_mc_wrq_tb;
   int wb_withdrawn = 0;  // offers withdrawn because a host write to the line came first
   int wb_over_issued = 0;  // write-backs taken while an issued entry of the line was held
   int uncounted_hits = 0;
+  int rmw_reordered = 0;  // merge reads taken ahead of an older entry with a counted read
 
   // STIMULUS STATE
   typedef struct {
@@ -314,6 +346,8 @@ module cml_mc_wrq_tb;
   int ready_low_run = 0;
   int wb_low_run = 0;
   int offer_seen_entry = -1;
+  int rmw_want = -1;  // model's next merge read, from the state at the start of the cycle
+  bit rmw_want_reorder = 0;
 
   // SCHEDULER SIDE
   // The offer was picked from the flags and bank state of the cycle before, so its command is
@@ -644,6 +678,10 @@ module cml_mc_wrq_tb;
         fail($sformatf("read-modify-write request for entry %0d that the model does not hold", e));
       end
       if (offer_seen_entry != e) begin
+        if (e != rmw_want) begin
+          fail($sformatf("read-modify-write of entry %0d offered, model entry %0d", e, rmw_want));
+        end
+        if (rmw_want_reorder) rmw_reordered++;
         if (m_rmw[e] == RMW_ASKED) fail($sformatf("second read-modify-write of entry %0d", e));
         if (m_rmw[e] == RMW_NONE && m_mask[e] != '1) fail("read-modify-write not needed");
         m_rmw[e] = RMW_ASKED;
@@ -795,7 +833,9 @@ module cml_mc_wrq_tb;
     int issue_entry;
     int lookup_line;
 
-    // Releases use the state at the start of the cycle
+    // The merge read and releases use the state at the start of the cycle
+    rmw_want = model_rmw_next();
+    rmw_want_reorder = model_rmw_reorder(rmw_want);
     lookup_line = (lookup_valid && lookup_count) ? pool_index(lookup_addr) : -1;
     for (int e = 0; e < WRQ_ENTRIES; e++) begin
       if (m_held[e] && m_issued[e] && cycle - m_issue_cycle[e] >= 2 && m_readers[e] == 0 &&
@@ -811,6 +851,7 @@ module cml_mc_wrq_tb;
       if (newest[lookup_line] >= 0) begin
         int e;
         e = newest[lookup_line];
+        if (m_readers[e] == 0 && m_rmw[e] == RMW_NEED) m_first_read[e] = first_read_next++;
         m_readers[e]++;
         counted.push_back('{e, m_versions[e][$]});
         hits++;
@@ -884,6 +925,7 @@ module cml_mc_wrq_tb;
         m_data[e] = 'x;
         m_rmw[e] = RMW_NEED;
         m_rmw_since[e] = cycle;
+        m_first_read[e] = -1;
         m_versions[e].delete();
         newest[line] = e;
       end
@@ -1154,6 +1196,7 @@ module cml_mc_wrq_tb;
       m_issued[e] = 0;
       m_readers[e] = 0;
       m_rmw[e] = RMW_NONE;
+      m_first_read[e] = -1;
       m_complete_since[e] = -1;
       m_versions[e].delete();
       m_alloc_cycle[e] = 0;
@@ -1170,6 +1213,8 @@ module cml_mc_wrq_tb;
     clear_expect_bank = -1;
     bus_rsv = '0;
     offer_seen_entry = -1;
+    rmw_want = -1;
+    rmw_want_reorder = 0;
     bank_is_open = '0;
     ready_low_run = 0;
   endtask
@@ -1336,6 +1381,73 @@ module cml_mc_wrq_tb;
     drain("read-modify-write with a read first");
   endtask
 
+  // Six partial writes wait with the oldest one's merge read offered and held. Reads are then
+  // counted on the others in an order unlike the entry order, one entry twice. The merge reads
+  // must follow the first read of each entry, and the entry without a read must come last.
+  task automatic count_read(input int line);
+    int e;
+    int readers_then;
+    e = newest[line];
+    readers_then = m_readers[e];
+    forced_line = line;
+    count_rate = 100;
+    lookup_rate = 100;
+    while (m_readers[e] == readers_then) @(posedge clk);
+    #1;
+    lookup_rate = 0;
+  endtask
+
+  task automatic check_rmw_first_read_order();
+    int entries[6];
+    int read_lines[5] = '{22, 19, 23, 20, 19};
+    int want[6];
+    int seen[$];
+    int start;
+    issue_rate     = 0;
+    hold_copies    = 1;
+    rmw_ready_rate = 0;
+    half_lines     = 2;
+    wait_cycles(2);
+    for (int i = 0; i < 6; i++) begin
+      forced_line = 18 + i;
+      write_rate  = 100;
+      while (waiting_entry(18 + i) < 0) @(posedge clk);
+      #1;
+      write_rate = 0;
+      entries[i] = waiting_entry(18 + i);
+    end
+    half_lines = 0;
+    wait_cycles(4);
+    if (!rmw_valid || int'(rmw_entry) != entries[0]) fail("oldest partial write not offered");
+    foreach (read_lines[i]) begin
+      count_read(read_lines[i]);
+      wait_cycles($urandom_range(3));
+    end
+    want = '{entries[0], entries[4], entries[1], entries[5], entries[2], entries[3]};
+    rmw_ready_rate = 100;
+    start = cycle;
+    seen.push_back(entries[0]);
+    while (seen.size() < 6) begin
+      @(posedge clk);
+      if (rmw_valid && int'(rmw_entry) != seen[$]) seen.push_back(int'(rmw_entry));
+      if (cycle - start > 400) fail("merge reads of the directed entries not all offered");
+    end
+    foreach (want[i]) begin
+      if (seen[i] != want[i]) begin
+        fail($sformatf(
+             "merge read %0d went to entry %0d, first-read order wants entry %0d",
+             i,
+             seen[i],
+             want[i]
+             ));
+      end
+    end
+    hold_copies = 0;
+    drain("merge reads in first-read order");
+    $display("merge reads in first-read order: entries %0d %0d %0d %0d %0d %0d", seen[0], seen[1],
+             seen[2], seen[3], seen[4], seen[5]);
+  endtask
+
   // Merge reads of which one in ten has its beat 1 up to 21 cycles after beat 0.
   task automatic check_rmw_beat_gap();
     rmw_gap_max = 20;
@@ -1438,14 +1550,15 @@ module cml_mc_wrq_tb;
     check_copy_under_merges();
     check_copy_ahead_of_line_writes();
     check_rmw_reader_first();
+    check_rmw_first_read_order();
     check_rmw_beat_gap();
     check_rmw_landing_burst();
 
     if (rmw_poisoned == 0 || issued_hits == 0 || over_age_picks == 0 || clears == 0 ||
         wb_taken_count == 0 || wb_held_by_host == 0 || wb_withdrawn == 0 || wb_over_issued == 0 ||
-        uncounted_hits == 0) begin
+        uncounted_hits == 0 || rmw_reordered == 0) begin
       fail($sformatf(
-           "paths not exercised: %0d poisoned RMW, %0d issued hits, %0d old picks, %0d clears, write-backs %0d taken, %0d held by host writes, %0d withdrawn, %0d over an issued entry, %0d uncounted hits",
+           "paths not exercised: %0d poisoned RMW, %0d issued hits, %0d old picks, %0d clears, write-backs %0d taken, %0d held by host writes, %0d withdrawn, %0d over an issued entry, %0d uncounted hits, %0d merge reads out of entry order",
            rmw_poisoned,
            issued_hits,
            over_age_picks,
@@ -1454,11 +1567,13 @@ module cml_mc_wrq_tb;
            wb_held_by_host,
            wb_withdrawn,
            wb_over_issued,
-           uncounted_hits
+           uncounted_hits,
+           rmw_reordered
            ));
     end
     $display("write-backs: %0d taken, %0d over an issued entry, %0d withdrawn, %0d uncounted hits",
              wb_taken_count, wb_over_issued, wb_withdrawn, uncounted_hits);
+    $display("merge reads taken ahead of an older entry with a counted read: %0d", rmw_reordered);
     $display("PASS cml_mc_wrq_tb");
     $finish;
   end
