@@ -276,7 +276,8 @@ Requests and ordering
    * - ``partial_writes``
      - Partial and one-beat writes over poisoned and clean lines, each read back after its
        B. Poison cleared by a whole-word overwrite and kept by a partial one. Then back-to-back
-       partial writes and reads of six lines per port.
+       partial writes and reads of six lines per port. Every read must finish within the bound
+       computed from the registers as they read back.
 
 Queues, scheduling and DRAM rules
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -337,6 +338,13 @@ Queues, scheduling and DRAM rules
      - As ``age_random`` at the reset ``AGE_LIMIT``, with tRCD 37, tRAS 101, tRC 156, tRP 55,
        tFAW 128, tRFC 835, CL 58 and CWL 56, and the PHY latencies at their reset values (a
        bound of 2,348 cycles).
+   * - ``age_ar_hold``
+     - ``AGE_LIMIT`` 2,048, and 1,024 with ``+age_limit`` (seed 2). Port 0 sends 48 full-line
+       writes to 48 rows of bank 0 and then keeps 16 more writes to further rows of that bank
+       outstanding, so that row conflicts keep a drain going. 200 cycles later it sends 30 reads
+       of 30 rows of bank 12 and then read R of another row of bank 12, which is taken on AR
+       while the read queue is full. Every read, R included, must finish within the bound
+       computed from the registers as they read back.
 
 Design-review rows
 ~~~~~~~~~~~~~~~~~~
@@ -589,6 +597,99 @@ Reads and updates around merges and DRAM reset
        The RDs then stop when the read data buffer is full, and the test waits 32 cycles with no
        RD before it leaves normal mode, so that no burst is in flight at the reset. It fails as
        not reached if every RD issued.
+
+Merge reads behind forwarded reads
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These tests build chains of partial writes whose merge reads forwarded reads wait for, and check
+every read against the bound computed from the registers as they read back. Each prints the
+longest read wait against the bound, and the directed ones also print the wait of their read R.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Test
+     - Checks
+   * - ``merge_order_bound``
+     - ``AGE_LIMIT`` 16 at reset timing. Port 0 sends 48 one-beat partial writes (WSTRB
+       0x0000FFFF) to 48 rows of bank 6 and waits for every B. It then sends 20 whole-line reads
+       of further rows of that bank (IDs 0x40 to 0x53), read R of ID 0x10 of the last write's
+       line and 47 reads of the other written lines in write order (IDs 0x80 to 0xAE), with R
+       and B always ready. With ``+long_rows`` (seed 2) the timing has tRCD 40, tRP 60, tRAS 190
+       and tRC 250 and the 20 reads are left out (a bound of 2,488 cycles). The test fails as
+       not reached unless R's line takes no WR before R's AR, at reset timing none of the 48
+       lines does, and no line whose entry was queued at R's AR takes a WR before the AR of its
+       own read. A read whose line took no WR before its AR must leave the merge read as the
+       line's only RD.
+   * - ``merge_random``
+     - ``AGE_LIMIT`` from ``+age_limit`` (16, 32 and 512 in the list, two seeds each), and
+       with ``+long_rows`` tRCD 40, tRP 60, tRAS 190 and tRC 250 (at 16 and 32). Both ports run
+       16 rounds at once with R and B always ready, no software command and no error burst.
+       Each round settles 36 to 47 lines in distinct rows of one to three banks, most of them
+       in one bank, and 12 to 28 lines in other rows of those banks. Each line then gets a
+       partial write of one or two beats (INCR, unaligned INCR or WRAP) whose strobes never
+       cover the line, with reads and merging partial writes mixed in, and one to three reads
+       after its B. Most IDs are 0 to 7. The later reads go in random order, readers of young
+       entries first or readers of old entries first, with the other-row reads mixed in or
+       first. A round fails as not reached unless a read is taken after its line's B and before
+       that line's merge RD on DFI.
+   * - ``merge_break_chain``
+     - ``AGE_LIMIT`` 16 (4,095 with ``+age_limit``, seed 2). Eight row conflicts in bank 22 and a
+       partial write there whose merge read holds the kept entry, then 47 one-beat partial
+       writes to rows 100 to 146 of bank 9. Eight row conflicts in bank 9, reads of the eight
+       youngest entries, R (WRAP from beat 1) of the 39th, then reads of the 38 older entries in
+       random order. The test fails as not reached unless the eight reads and R each take
+       exactly one RD of their line after its B and after their AR, and the merge read in bank
+       22 comes after the first of them.
+   * - ``merge_break_second_reader``
+     - As ``merge_break_chain`` with twelve row conflicts in bank 9. R (one beat) reads the
+       youngest entry, and R's line is read again after every eighth read of the older entries.
+       A full-line write of R's line is offered behind the first of them, and a read after its
+       B must return it. The test fails as not reached if R completes before the second read of
+       its line.
+   * - ``merge_break_same_id``
+     - Six row conflicts in bank 9, then a chain of one ID: a row conflict and 18 reads of the
+       youngest entries, each waiting for the one before. Reads of other IDs to the 29 older
+       entries follow. R is the last read of the chain.
+   * - ``merge_break_drain``
+     - As ``merge_break_second_reader`` without the second reads, with 64 more partial writes
+       to bank 9 waiting at AW, so the write queue stays full. ``DRAIN`` at reset values, and
+       high 16 and low 8 for seed 2. The test fails as not reached unless some of those writes
+       still wait at R's AR.
+   * - ``merge_break_both_ports``
+     - tRCD 40, tRP 60, tRAS 190 and tRC 250 (a bound of 2,488 cycles). On both ports at once:
+       20 row conflicts and the held merge read in bank 22, 47 partial writes to bank 9, R of the
+       youngest entry and reads of the 46 older ones.
+   * - ``merge_break_refresh``
+     - tRCD 40, tRP 60, tRAS 190, tRC 250, tREFI 1,560 nCK and tRFC 256 nCK (a bound of 2,380
+       cycles). Row hits in bank 22 until 6 x tREFI keep refreshes postponed. Then 39 partial
+       writes to bank 9, 29 row conflicts in bank 9, R of the 39th entry and reads of the 24
+       oldest. The test fails as not reached unless at least three refreshes are owed at R's
+       AR.
+   * - ``merge_gap_banks``
+     - ``AGE_LIMIT`` 16 on port 0. Four row-conflict reads of bank 22 go ahead of a one-beat
+       partial write there, whose merge read holds the kept entry while 28 one-beat partial
+       writes to rows of banks 5, 18, 11 and 28 in turn (``+banks=2`` uses two) get their B,
+       and 27 reads of them in write order and then read R of the last are sent. At each merge
+       read's ACT a read of a new row of the next entry's bank is sent so that its ACT would
+       come in the cycle after the merge RD. The test prints the mean and widest distance
+       between merge RDs, and how many had a younger read of their bank pending in between and
+       how many had its ACT there. ``+long_rows`` sets tRCD
+       40, tRP 60, tRAS 190 and tRC 250. ``+warm=<n>`` first keeps row-conflict reads waiting
+       for n cycles from normal mode, so refreshes reach the postponement limit during the
+       wait. ``+burst=<n>`` sends n reads of four queued full-line writes at the ACT of R's
+       merge read, and ``+stream=<n>`` keeps up to n of them outstanding for the whole chain.
+       The test fails as not reached unless each read of an entry takes exactly one RD of its
+       line, the first merge RD in bank 22 comes after the first reader's AR and, without
+       ``+stream`` or ``+burst``, a younger read is pending in some gap.
+   * - ``merge_gap_tail``
+     - As ``merge_gap_banks`` without the younger reads, with 30 partial writes in bank 5
+       (``+banks=4`` spreads them), six row conflicts ahead of the first partial write and 29
+       readers ahead of R. At the ACT of the merge read before R's (R's own with
+       ``+burst_back=0``), 30 reads of four queued full-line writes are sent, so the copy path
+       is full when R's data lands. The test prints the cycles and copies from R's merge RD to
+       its last beat, and fails as not reached unless a copy completes in that time.
 
 Performance
 ~~~~~~~~~~~

@@ -901,6 +901,7 @@ class cml_mc_tb_runner;
     preload(0, 20);
     preload(1, 20);
     wait_idle();
+    start_bound("partial_writes");
 
     // Partial writes alone, each read back once it has its B
     for (int i = 0; i < 200; i++) begin
@@ -938,6 +939,7 @@ class cml_mc_tb_runner;
             ), 48);
     end
     wait_idle();
+    stop_bound("partial_writes_longest_read_wait");
   endtask
 
   // WRITE DRAIN
@@ -1598,6 +1600,10 @@ class cml_mc_tb_runner;
   `include "cml_mc_tb_tests_close.svh"
   `include "cml_mc_tb_tests_age.svh"
   `include "cml_mc_tb_tests_review.svh"
+  `include "cml_mc_tb_tests_merge.svh"
+  `include "cml_mc_tb_tests_merge_random.svh"
+  `include "cml_mc_tb_tests_merge_break.svh"
+  `include "cml_mc_tb_tests_merge_gap.svh"
 
   // DISPATCH
   task run_test(input string name);
@@ -1617,7 +1623,7 @@ class cml_mc_tb_runner;
                          "refresh_after_rda", "sw_preab_after_rda", "sw_command_dram_reset",
                          "age_forward_merge", "age_random", "long_timing_random",
                          "forward_merge_behind_hits", "phy_update_in_dram_reset",
-                         "reads_across_dram_reset"})) begin
+                         "reads_across_dram_reset", "age_ar_hold"}) && name.substr(0, 5) != "merge_") begin
         bring_up();
       end
     end
@@ -1671,7 +1677,15 @@ class cml_mc_tb_runner;
       "forward_merge_behind_hits": test_forward_merge_behind_hits();
       "phy_update_in_dram_reset": test_phy_update_in_dram_reset();
       "reads_across_dram_reset": test_reads_across_dram_reset();
-      default: tb_fail($sformatf("unknown test %s", name));
+      "age_ar_hold": test_age_ar_hold();
+      default: begin
+        bit handled;
+        run_merge_directed(name, handled);
+        if (!handled) run_merge_random(name, handled);
+        if (!handled) run_merge_break(name, handled);
+        if (!handled) run_merge_gap(name, handled);
+        if (!handled) tb_fail($sformatf("unknown test %s", name));
+      end
     endcase
   endtask
 endclass

@@ -257,3 +257,55 @@
     bring_up();
     age_random("long_timing_random", 6000, 16, 6);
   endtask
+
+  // Read R is taken on AR while the 30 host entries of the read queue are full during a drain.
+  // Row conflicts in bank 0 keep the write queue above the low watermark, so the 30 older
+  // reads to bank 12 are served only at their age limit, and R after them.
+  task test_age_ar_hold();
+    cml_mc_txn older[$];
+    cml_mc_txn target;
+    bit stop_writes;
+    int row;
+    int unsigned value;
+    age_limit = 2048;
+    if ($value$plusargs("age_limit=%d", value)) age_limit = value;
+    bring_up();
+    start_bound("age_ar_hold");
+
+    stop_writes = 0;
+    row = 0;
+    for (int k = 0; k < 48; k++) begin
+      push(0, write_txn(line_addr(0, 0, 100 + row, row % 128), 1, MC_BURST_INCR, 9'h0E0));
+      row++;
+    end
+    fork
+      begin
+        while (!stop_writes) begin
+          while (port_writes(0) >= 16) @(posedge clk);
+          push(0, write_txn(line_addr(0, 0, 100 + row, row % 128), 1, MC_BURST_INCR, 9'h0E0));
+          row++;
+        end
+      end
+      begin
+        repeat (200) @(posedge clk);
+        for (int i = 0; i < 30; i++) begin
+          cml_mc_txn t;
+          t = read_txn(line_addr(0, 12, 300 + i, i), 1, MC_BURST_INCR, mc_id_t'(9'h040 + i));
+          older.push_back(t);
+          push(0, t);
+        end
+        target = read_txn(line_addr(0, 12, 400, 5), 1, MC_BURST_INCR, 9'h010);
+        push(0, target);
+        wait_done(target, 20000);
+        stop_writes = 1;
+      end
+    join
+    wait_idle();
+    tb_note($sformatf(
+            "age_ar_hold: AR of the first older read %0d, AR of R %0d, R waited %0d cycles",
+            older[0].t_addr,
+            target.t_addr,
+            target.t_last - target.t_addr
+            ));
+    stop_bound("age_ar_hold_longest_read_wait");
+  endtask
