@@ -323,3 +323,17 @@ not built in this release say so in the last column.
        30 entry numbers in the write queue's pick keeps that order.
      - ``merge_order_bound`` (seeds 1 and 2), unit ``cml_mc_wrq_tb``
        (``check_rmw_first_read_order``)
+   * - MC38
+     - With tRCD 40, tRP 60, tRAS 190, tRC 250 and AGE_LIMIT 16, a read R is served from the
+       last of 28 one-beat partial writes to rows of four banks in turn, behind reads of the
+       other 27 entries and with two refreshes in its wait. After each merge read's RD the kept
+       entry is empty, and a younger read ACTs another row of the next merge read's bank, which
+       then pays PRE at that ACT plus tRAS and its own ACT at plus tRC. R completes 2,492 cycles
+       after its AR handshake against a bound of 2,488.
+     - medium
+     - The write queue sends the bank of its next merge read, registered: the request
+       register's entry, or else the entry its order picks. While a forwarded read past the age
+       limit waits, host reads younger than it and the scrub read give no command to that bank.
+       The kept entry now also holds its bank against a scrub read younger than that read.
+     - ``merge_gap_banks`` (seeds 1 to 7), unit ``cml_mc_rdq_tb`` (``check_next_merge_bank``),
+       unit ``cml_mc_wrq_tb`` (next merge read against the model)

@@ -2157,7 +2157,10 @@ bound is 512 + 680 + 250 + 64 = 1,506 cycles. The terms come from these rules:
   requests merge reads one at a time. Entries that a forwarded read waits for go first, ordered
   by the oldest such read of each, and the other entries follow, oldest first. While a
   forwarded read at the age limit waits, the merge read in the kept entry counts as at the age
-  limit and goes ahead of every read younger than the forwarded read.
+  limit and goes ahead of every read younger than the forwarded read. In that time no read
+  younger than the forwarded read, and no scrub read, gets a command to the bank of the next
+  merge read. That is the merge read requested from the write queue and not yet in the kept
+  entry, or else the one the write queue will request next.
 - At the end of the cycle in which the read enters the read queue, at most two merge reads are
   committed ahead of its own: one in the kept entry, which counts as one of the 31 older reads,
   and one requested from the write queue. Each merge read requested later and ahead of the

@@ -380,7 +380,7 @@ cycle takes a new read from the next cycle on.
      - the older read of the same ID that must issue first
    * - behind a forwarded read
      - 1
-     - host entries
+     - host entries, entry 31
      - younger than a forwarded read at or past the limit, so behind entry 30
 
 Age order and same-ID order
@@ -420,6 +420,9 @@ An entry is eligible when every condition below holds:
   the age limit and waits for no older read of its ID.
 - The scrub read needs ``i_write_mode`` low. It needs no return line, because its data goes to
   the scrub unit.
+- While a forwarded read at or past the limit waits, a host read younger than it that needs
+  DRAM, and the scrub read, are not in the bank of the next merge read (``i_rmw_next_bank``
+  with ``i_rmw_next_valid`` high).
 
 An entry's age is 0 in the first cycle after its push and saturates at 4095. The entry is at or
 past the limit when its age is at least ``cfg.age_limit``. That state is registered, and a new
@@ -442,8 +445,19 @@ It is placed in the age order just behind the oldest such forwarded read, ahead 
 entry, and holds its bank against them. A merge read that a forwarded read waits for is
 usually pushed after that read. Without this rule it would lose to every row hit of its bank
 until its own limit, and younger reads past the limit would go ahead of it. Both the flag and the
-"behind a forwarded read" bit of each host entry are registered from the next state, so the
-precedence and the same-bank holds still come from registers only.
+"behind a forwarded read" bit of each host entry and of the scrub entry are registered from the
+next state, so the precedence and the same-bank holds still come from registers only.
+
+Entry 30 is empty between two merge reads, from the cycle after one issues its CAS until the
+next is pushed, and for longer when the write queue holds its next request back for line-write
+space. A younger read that opened another row of the next merge read's bank in that gap would
+make the next merge read wait for PRE at that ACT plus tRAS and for its own ACT at plus tRC,
+nearly a whole row cycle more for each merge read of a chain (design-review row MC38). We
+therefore take the bank of the next merge read from the write queue, registered, on
+``i_rmw_next_valid`` and ``i_rmw_next_bank``, and while a forwarded read at or past the limit
+waits, the host reads behind it and the scrub read give that bank no ACT, PRE or CAS. Reads
+older than the forwarded read and entry 30 itself are not held. The hold is a 5-bit compare of
+registers per entry and meets the ready flags only at the AND that forms the eligible bit.
 
 We keep the path from the ready flags to ``o_pick`` shallow. The class of each entry and the
 age triangle come from registers, and the precedence between every two entries is settled
@@ -491,8 +505,9 @@ The queue asserts that a host push comes only with space, that the age ranks of 
 entries are all different, that a dependency points at a valid, older read of the same ID, that
 an ID has at most one tail, that every row-hit flag matches ``i_open_valid`` and ``i_open_row``,
 that a bank event is never an ACT and a PRE at once, that the pick is one-hot, that an issue
-names the pick and its command, that write mode picks only kept reads, and that entry 30 counts
-as at or past the limit while a host entry stands behind a forwarded read. For scrub it asserts
+names the pick and its command, that write mode picks only kept reads, that entry 30 counts
+as at or past the limit while a host entry stands behind a forwarded read, and that no read
+held off the bank of the next merge read is picked. For scrub it asserts
 that a scrub push never comes with a host push, that the scrub read is never picked in write
 mode and that it is picked only when no other entry is eligible.
 
@@ -500,26 +515,27 @@ Unit test
 ~~~~~~~~~
 
 ``cml_mc_rdq_tb`` compares every cycle against a model of the pick rules above. The model keeps
-reads in push order and bank state from the events, and it finds same-ID order, age and row
-hits by itself, without tails, dependencies or flags. It drives random host, forwarded, error,
-read-modify-write and scrub pushes, bank events from other units, PRE all, random ready flags,
-write mode, ``i_slot_free`` and ``i_wrq_data_ready``, and issues the pick with or without auto
-precharge. Scrub offers come independently of host pushes, so some meet one and must be refused.
-The model picks the scrub read only in read mode with no other read eligible and never counts it
-old. It checks the whole pick, the status outputs, ``o_ret_alloc`` and the copy request.
-Each phase ends with a drain in which every pushed read must be served exactly once. Directed
-tests cover a pick in the cycle after a push into an idle queue, write mode with a host read and
-a read-modify-write read, a scrub read behind a host read and held through write mode, a scrub
-offer refused in a host push cycle, a row-hit stream behind an older read of another row, a
-merge read behind a read that waits for its ID, a merge read behind a row-hit stream while a
-forwarded read waits for it, and reset in traffic followed by a push in the first cycle after
-reset. The model counts entry 30 as past the limit while a forwarded read past the limit waits,
-and places it just behind the oldest such read. The run fails unless the scrub read was picked,
-held by another eligible read, held by write mode and refused on a host push at least once
-each, unless a row hit went ahead of an older read past the limit that waited for its ID, and
-unless entry 30 went ahead of an older read past the limit. In the row-hit stream
-every flag is ready and the age limit is 24, and the older read must be served within 30 cycles
-of its push.
+reads in push order and bank state from the events, and it finds same-ID order, age and row hits by
+itself, without tails, dependencies or flags. It drives random host, forwarded, error,
+read-modify-write and scrub pushes, bank events from other units, PRE all, random ready flags, write
+mode, ``i_slot_free``, ``i_wrq_data_ready`` and the next merge read's bank, and issues the pick with
+or without auto precharge. Scrub offers come independently of host pushes, so some meet one and must
+be refused. The model picks the scrub read only in read mode with no other read eligible and never
+counts it old. It checks the whole pick, the status outputs, ``o_ret_alloc`` and the copy request.
+Each phase ends with a drain in which every pushed read must be served exactly once. Directed tests
+cover a pick in the cycle after a push into an idle queue, write mode with a host read and a
+read-modify-write read, a scrub read behind a host read and held through write mode, a scrub offer
+refused in a host push cycle, a row-hit stream behind an older read of another row, a merge read
+behind a read that waits for its ID, a merge read behind a row-hit stream while a forwarded read
+waits for it, the hold of the next merge read's bank, and reset in traffic followed by a push in the
+first cycle after reset. The model counts entry 30 as past the limit while a forwarded read past the
+limit waits, and places it just behind the oldest such read, ahead of the scrub read too when that
+is younger than the forwarded read. It holds reads behind that forwarded read, and the scrub read,
+off the next merge read's bank. The run fails unless a read was held off that bank, the scrub read
+was picked, held by another eligible read, held by write mode and refused on a host push at least
+once each, unless a row hit went ahead of an older read past the limit that waited for its ID, and
+unless entry 30 went ahead of an older read past the limit. In the row-hit stream every flag is
+ready and the age limit is 24, and the older read must be served within 30 cycles of its push.
 
 The merge read case sets the age limit to 8 and opens bank 10 on the line's row. It pushes a
 forwarded read of ID 4 whose write queue entry has no data ready, a read of ID 4 to another row
@@ -534,6 +550,14 @@ merge read must issue its CAS within 48 cycles of the forwarded read's push. The
 is made ready in the next cycle, and the forwarded read must be served within 52 cycles of its
 push.
 
+The next merge read case (``check_next_merge_bank``) sets the age limit to 8 and pushes, with
+bank 12 not ready, a read of row 1 of bank 12, a forwarded read whose write queue entry has no
+data ready, a read of row 2 of bank 12, a read of bank 13 and a scrub read of bank 12. Entry 30
+stays empty, and bank 12 is given as the next merge read's bank. Once all are past the limit
+every flag is made ready and every pick issued for 40 cycles. The older read and the read of
+bank 13 must be served, and the younger read of bank 12 and the scrub read must get no command.
+When the next merge read's bank is withdrawn, the younger read must be served within 12 cycles.
+
 .. list-table::
    :header-rows: 1
 
@@ -543,13 +567,13 @@ push.
      - Row-hit stream wait
      - Result
    * - 1
-     - 80,912
-     - 10,030
+     - 80,961
+     - 9,799
      - 28 cycles
      - PASS
    * - 2
-     - 80,858
-     - 9,925
+     - 80,955
+     - 9,650
      - 28 cycles
      - PASS
 
@@ -698,6 +722,10 @@ Read-modify-write
   of the new logic lies on the path from ``o_data_ready`` through the command pick and the
   scheduler. The queue costs 210 flops per subchannel, where a second age matrix ordered by
   first reader would cost 2,304.
+- ``o_rmw_next_valid`` and ``o_rmw_next_bank`` are registered and give the bank of the next
+  merge read for the read queue's hold of that bank. In cycle n+1 they show the request
+  register of cycle n+1 when it is valid, and otherwise the entry that the order above picked
+  in cycle n. They add 6 flops and a 48-way bank select beside the request path.
 - Beat 0 is kept in a register until beat 1 arrives, which can be any number of cycles later
   because the PHY may spread a burst. Intake is held from the cycle after beat 0 up to and
   including the cycle of beat 1, so a host write and the landing never meet on the line-write
@@ -753,7 +781,8 @@ that no write merges into an entry with a counted reader while its data is not r
 that the line-write and copy queues never overflow, and that two write data beats never meet.
 The reader order is asserted to be packed from slot 0, never to overflow, to hold each entry at
 most once and to hold exactly the entries with a counted reader whose merge read is due. The
-merge read offered must be one that is due.
+merge read offered must be one that is due. The next merge read shown must be the request's
+whenever a request is offered, and must be valid in the cycle after any entry needs its line.
 A write-back is asserted to be a whole line, never taken with a host write, never merged and
 never taken while an unissued entry of its line exists.
 
@@ -767,7 +796,9 @@ data with poisoned words and random bank events, ready flags and issues. DRAM da
 overlap on the modelled bus. Each cycle it compares the look-up answer, ``o_data_ready``,
 ``o_count``, the pick (against the model's pick of the cycle before), ``o_hit_pending``, the write
 data at n+2 and n+3, the clears and every copy beat. Each new merge read request must be the model's
-choice by the order above, made from the state of the cycle in which it was taken. A copy beat must
+choice by the order above, made from the state of the cycle in which it was taken, and
+``o_rmw_next_bank`` must be the bank of the offered request or else of the model's choice of the
+cycle before. A copy beat must
 equal the line of some version of its entry no older than the look-up. After each phase the queue is
 drained, and every line in DRAM must equal all accepted writes applied in order. A write taken into
 the newest entry of its line while the model holds a counted read and an incomplete line there is an
@@ -776,7 +807,8 @@ write to its line is taken first, as the scrub unit does. ``o_wb_ready`` must be
 write is offered or every entry is held, and must not stay low for 100 cycles otherwise. The run
 fails unless write-backs were taken, held behind host writes, withdrawn and taken over an issued
 entry of the line, unless uncounted look-ups hit, and unless some merge read went ahead of an older
-entry with a counted reader. The directed tests are:
+entry with a counted reader, and unless the next merge read was shown from the order while no
+request was offered. The directed tests are:
 
 - A counted read is held while its entry issues and new writes fill all 48 entries.
 - A forwarded read waits while one-beat writes to its line come every cycle, and must be copied
@@ -792,8 +824,9 @@ entry with a counted reader. The directed tests are:
 - Random traffic in which beat 1 of one merge read in ten comes 2 to 21 cycles after beat 0.
 
 With seed 1, 675 write-backs were taken, 21 of them over an issued entry of their line, 83 offers
-were withdrawn after a host write to their line, 1,713 uncounted look-ups hit, and 10 merge reads
-went ahead of an older entry with a counted reader.
+were withdrawn after a host write to their line, 1,713 uncounted look-ups hit, 10 merge reads
+went ahead of an older entry with a counted reader, and the next merge read was shown from the
+order in 5,775 cycles without a request on offer.
 
 Scheduler
 ---------

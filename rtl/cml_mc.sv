@@ -199,6 +199,8 @@ module cml_mc
     dram_addr_t rmw_addr;
     wrq_idx_t   rmw_entry;
     logic       rmw_ready;
+    logic       rmw_next_valid;
+    dbank_t     rmw_next_bank;
     logic [WRQ_ENTRIES-1:0] wrq_data_ready;
 
     // SCHEDULER AND QUEUES
@@ -302,6 +304,8 @@ module cml_mc
         .i_rmw_addr        (rmw_addr),
         .i_rmw_entry       (rmw_entry),
         .o_rmw_ready       (rmw_ready),
+        .i_rmw_next_valid  (rmw_next_valid),
+        .i_rmw_next_bank   (rmw_next_bank),
         .i_scrub_valid     (scrub_valid[s]),
         .i_scrub_addr      (scrub_addr[s]),
         .o_scrub_ready     (scrub_ready[s]),
@@ -353,6 +357,8 @@ module cml_mc
         .o_rmw_addr      (rmw_addr),
         .o_rmw_entry     (rmw_entry),
         .i_rmw_ready     (rmw_ready),
+        .o_rmw_next_valid(rmw_next_valid),
+        .o_rmw_next_bank (rmw_next_bank),
         .i_rd_beat_valid (rd_beat_valid),
         .i_rd_beat       (rd_beat),
         .i_bank_event    (bank_event),

@@ -18,6 +18,8 @@ module cml_mc_rdq
     input  dram_addr_t i_rmw_addr,
     input  wrq_idx_t   i_rmw_entry,
     output logic       o_rmw_ready,
+    input  logic       i_rmw_next_valid,  // a merge read follows the kept one
+    input  dbank_t     i_rmw_next_bank,
     input  logic       i_scrub_valid,
     input  dram_addr_t i_scrub_addr,
     output logic       o_scrub_ready,
@@ -83,6 +85,8 @@ module cml_mc_rdq
   logic [PAIRS-1:0] before_nxt;
   logic [HOSTS-1:0] behind_fwd_r;  // younger than a forwarded read past the limit
   logic [HOSTS-1:0] behind_fwd_nxt;
+  logic scrub_behind_fwd_r;
+  logic scrub_behind_fwd_nxt;
 
   // Host entries only
   mc_id_t id_r[HOSTS];
@@ -251,27 +255,33 @@ module cml_mc_rdq
         if (f > j && fwd_over_nxt[f] && !before_nxt[pair_index(j, f)]) behind_fwd_nxt[j] = 1'b1;
       end
     end
+    scrub_behind_fwd_nxt = 1'b0;
+    for (int unsigned f = 0; f < HOSTS; f++) begin
+      if (fwd_over_nxt[f] && before_nxt[pair_index(f, SCRUB_ENTRY)]) scrub_behind_fwd_nxt = 1'b1;
+    end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      valid_r      <= '0;
-      hit_r        <= '0;
-      before_r     <= '0;
-      tail_r       <= '0;
-      dep_valid_r  <= '0;
-      age_r        <= '{default: '0};
-      over_r       <= '0;
-      behind_fwd_r <= '0;
+      valid_r            <= '0;
+      hit_r              <= '0;
+      before_r           <= '0;
+      tail_r             <= '0;
+      dep_valid_r        <= '0;
+      age_r              <= '{default: '0};
+      over_r             <= '0;
+      behind_fwd_r       <= '0;
+      scrub_behind_fwd_r <= 1'b0;
     end else begin
-      valid_r      <= valid_nxt;
-      hit_r        <= hit_nxt;
-      before_r     <= before_nxt;
-      tail_r       <= tail_nxt;
-      dep_valid_r  <= dep_valid_nxt;
-      age_r        <= age_nxt;
-      over_r       <= over_nxt;
-      behind_fwd_r <= behind_fwd_nxt;
+      valid_r            <= valid_nxt;
+      hit_r              <= hit_nxt;
+      before_r           <= before_nxt;
+      tail_r             <= tail_nxt;
+      dep_valid_r        <= dep_valid_nxt;
+      age_r              <= age_nxt;
+      over_r             <= over_nxt;
+      behind_fwd_r       <= behind_fwd_nxt;
+      scrub_behind_fwd_r <= scrub_behind_fwd_nxt;
     end
   end
 
@@ -316,8 +326,8 @@ module cml_mc_rdq
   end
 
   // Order between entries
-  // The kept entry is placed ahead of every host entry younger than a waiting forwarded read
-  // past the limit. It is old then, so this only moves it within the old class.
+  // The kept entry is placed ahead of every read younger than a waiting forwarded read past the
+  // limit. It is old then, so this only moves it within the old class.
   logic [RDQ_ENTRIES-1:0] ahead[RDQ_ENTRIES];  // [i][j]: i ahead of j in the age order
 
   always_comb begin
@@ -326,6 +336,8 @@ module cml_mc_rdq
       ahead[RMW_ENTRY][j] = older[RMW_ENTRY][j] || behind_fwd_r[j];
       ahead[j][RMW_ENTRY] = older[j][RMW_ENTRY] && !behind_fwd_r[j];
     end
+    ahead[RMW_ENTRY][SCRUB_ENTRY] = older[RMW_ENTRY][SCRUB_ENTRY] || scrub_behind_fwd_r;
+    ahead[SCRUB_ENTRY][RMW_ENTRY] = older[SCRUB_ENTRY][RMW_ENTRY] && !scrub_behind_fwd_r;
   end
 
   // Same-bank pairs
@@ -368,6 +380,24 @@ module cml_mc_rdq
     end
   end
 
+  // Bank of the next merge read
+  // While a forwarded read past the limit waits, the host reads behind it and the scrub read
+  // give no command to the bank of the merge read that follows the kept one. An ACT to another
+  // row there between two merge reads would cost the next one a whole row cycle.
+  logic [HOSTS-1:0] fwd_over;
+  logic [RDQ_ENTRIES-1:0] next_merge_held;
+
+  assign fwd_over = over_r[HOSTS-1:0] & fwd_r;
+
+  always_comb begin
+    next_merge_held = '0;
+    for (int unsigned e = 0; e < HOSTS; e++) begin
+      next_merge_held[e] = behind_fwd_r[e] && !no_dram[e] && addr_r[e].bank == i_rmw_next_bank;
+    end
+    next_merge_held[SCRUB_ENTRY] = fwd_over != '0 && addr_r[SCRUB_ENTRY].bank == i_rmw_next_bank;
+    if (!i_rmw_next_valid) next_merge_held = '0;
+  end
+
   // PICK
   logic  [     DBANKS-1:0] miss_ready;
   logic  [      HOSTS-1:0] copy_ready;
@@ -398,7 +428,7 @@ module cml_mc_rdq
         need[e] = i_open_valid[bank] ? NEED_PRE : NEED_ACT;
         ready   = miss_ready[bank];
       end
-      eligible[e] = valid_r[e] && ready;
+      eligible[e] = valid_r[e] && ready && !next_merge_held[e];
     end
     for (int unsigned e = 0; e < HOSTS; e++) begin
       if (i_write_mode || !i_slot_free || dep_valid_r[e] || !copy_ready[e]) eligible[e] = 1'b0;
@@ -564,6 +594,8 @@ module cml_mc_rdq
                    i_push_req.resp == MC_RESP_OKAY);
 
   // Age order and dependencies
+  a_next_merge_bank_held :
+  assert property (@(posedge i_clk) !i_rst_n || (pick_vec & next_merge_held) == '0);
   a_kept_old_behind_forwarded :
   assert property (@(posedge i_clk) !i_rst_n || behind_fwd_r == '0 || !valid_r[RMW_ENTRY] ||
                    over_r[RMW_ENTRY]);

@@ -35,6 +35,8 @@ module cml_mc_wrq
     output dram_addr_t o_rmw_addr,
     output wrq_idx_t   o_rmw_entry,
     input  logic       i_rmw_ready,
+    output logic       o_rmw_next_valid,  // a merge read is requested or due
+    output dbank_t     o_rmw_next_bank,
     input  logic       i_rd_beat_valid,
     input  rd_beat_t   i_rd_beat,
 
@@ -346,6 +348,31 @@ module cml_mc_wrq
   assign o_rmw_valid = rmw_valid_r;
   assign o_rmw_entry = rmw_entry_r;
 
+  // Next merge read
+  // The bank shown is that of the request register as it will be in the next cycle, or else
+  // that of the pick, which holds until the request is loaded.
+  logic   rmw_valid_nxt;
+  dbank_t rmw_bank_nxt;
+  logic   rmw_next_valid_r;
+  dbank_t rmw_next_bank_r;
+
+  assign rmw_valid_nxt = (!rmw_valid_r || i_rmw_ready) ? rmw_load : rmw_valid_r;
+  assign rmw_bank_nxt  = rmw_load ? entry_bank[rmw_pick_entry] : o_rmw_addr.bank;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rmw_next_valid_r <= 1'b0;
+      rmw_next_bank_r  <= '0;
+    end else begin
+      rmw_next_valid_r <= rmw_valid_nxt || rmw_pick_valid;
+      if (rmw_valid_nxt) rmw_next_bank_r <= rmw_bank_nxt;
+      else if (rmw_pick_valid) rmw_next_bank_r <= entry_bank[rmw_pick_entry];
+    end
+  end
+
+  assign o_rmw_next_valid = rmw_next_valid_r;
+  assign o_rmw_next_bank  = rmw_next_bank_r;
+
   // ENTRY UPDATE
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -614,6 +641,11 @@ module cml_mc_wrq
   ) && $stable(
       o_rmw_addr
   ));
+  a_rmw_next_is_request :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_rmw_valid |-> o_rmw_next_valid && o_rmw_next_bank == o_rmw_addr.bank);
+  a_rmw_next_after_pick :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rmw_pick_valid |=> o_rmw_next_valid);
   a_op_claimed_fits :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(op_claimed) <= OP_DEPTH);
   a_rmw_land_owned :

@@ -32,6 +32,8 @@ module cml_mc_rdq_tb;
   dram_addr_t                    rmw_addr;
   wrq_idx_t                      rmw_entry;
   logic                          rmw_ready;
+  logic                          rmw_next_valid;
+  dbank_t                        rmw_next_bank;
   logic                          scrub_valid;
   dram_addr_t                    scrub_addr;
   logic                          scrub_ready;
@@ -69,6 +71,8 @@ module cml_mc_rdq_tb;
       .i_rmw_addr       (rmw_addr),
       .i_rmw_entry      (rmw_entry),
       .o_rmw_ready      (rmw_ready),
+      .i_rmw_next_valid (rmw_next_valid),
+      .i_rmw_next_bank  (rmw_next_bank),
       .i_scrub_valid    (scrub_valid),
       .i_scrub_addr     (scrub_addr),
       .o_scrub_ready    (scrub_ready),
@@ -157,6 +161,7 @@ module cml_mc_rdq_tb;
   int held_by_age = 0;  // cycles a row hit was ready but an older entry past the limit waited
   int passed_id_wait = 0;  // cycles a row hit went past an old read that waits for its ID
   int held_by_copy = 0;
+  int held_by_next_merge = 0;  // cycles a read was held off the bank of the next merge read
   int picks_kept_ahead = 0;  // merge reads picked ahead of an older read past the limit
   int push_event_met = 0;  // pushes whose hit flag came from the same-cycle bank event
   int scrub_picks = 0;
@@ -211,6 +216,17 @@ module cml_mc_rdq_tb;
     return 2 * m_seq[e];
   endfunction
 
+  // Reads behind a forwarded read past the limit, and the scrub read, give no command to the
+  // bank of the merge read that follows the kept one.
+  function automatic bit next_merge_held(input int e);
+    int fwd_seq;
+    if (!rmw_next_valid || no_dram(e) || m_addr[e].bank != rmw_next_bank) return 0;
+    fwd_seq = oldest_fwd_over();
+    if (fwd_seq < 0) return 0;
+    if (e == int'(SCRUB_ENTRY)) return 1;
+    return host(e) && m_seq[e] > fwd_seq;
+  endfunction
+
   function automatic bit waits_for_id(input int e);
     if (!host(e)) return 0;
     for (int i = 0; i < int'(HOSTS); i++) begin
@@ -230,6 +246,10 @@ module cml_mc_rdq_tb;
     need = NEED_CAS;
     if (!m_valid[e]) return 0;
     if (host(e) && (write_mode || !slot_free)) return 0;
+    if (next_merge_held(e)) begin
+      if (count) held_by_next_merge++;
+      return 0;
+    end
     if (e == int'(SCRUB_ENTRY)) begin
       need_e other_need;
       if (write_mode) begin
@@ -592,19 +612,22 @@ module cml_mc_rdq_tb;
       end
     end
 
-    rmw_valid   = chance(rmw_rate);
-    rmw_addr    = random_addr();
-    rmw_entry   = wrq_idx_t'($urandom_range(WRQ_ENTRIES - 1));
+    rmw_valid = chance(rmw_rate);
+    rmw_addr  = random_addr();
+    rmw_entry = wrq_idx_t'($urandom_range(WRQ_ENTRIES - 1));
+    if (chance(5)) rmw_next_valid = !rmw_next_valid;
+    rmw_next_bank = dbank_t'($urandom_range(bank_span - 1));
     scrub_valid = chance(scrub_rate);
-    scrub_addr  = random_addr();
+    scrub_addr = random_addr();
   endtask
 
   task automatic drive_idle();
-    push        = 1'b0;
-    rmw_valid   = 1'b0;
-    scrub_valid = 1'b0;
-    accept      = 1'b0;
-    other_event = '0;
+    push           = 1'b0;
+    rmw_next_valid = 1'b0;
+    rmw_valid      = 1'b0;
+    scrub_valid    = 1'b0;
+    accept         = 1'b0;
+    other_event    = '0;
   endtask
 
   always @(negedge clk) begin
@@ -986,6 +1009,87 @@ module cml_mc_rdq_tb;
     drain("merge behind hit stream");
   endtask
 
+  // While a forwarded read past the limit waits and the kept entry is empty, a younger read to
+  // the bank of the next merge read gets no command, and neither does the scrub read. An older
+  // read to that bank and a younger read to another bank are served.
+  task automatic check_next_merge_bank();
+    localparam int unsigned LIMIT = 8;
+    localparam int unsigned BANK = 12;
+    localparam int unsigned OTHER_BANK = 13;
+    localparam int unsigned WRQ_ENTRY = 25;
+    localparam int unsigned OLDER = 0;
+    localparam int unsigned FORWARDED = 1;
+    localparam int unsigned YOUNGER = 2;
+    localparam int unsigned ELSEWHERE = 3;
+    int start;
+    random_on     = 0;
+    cfg.age_limit = AGE_W'(LIMIT);
+    @(negedge clk);
+    all_ready();
+    drive_idle();
+    wrq_data_ready = '0;
+    can_act[BANK]  = 1'b0;
+    can_pre[BANK]  = 1'b0;
+    can_cas[BANK]  = 1'b0;
+
+    // Older read, forwarded read, younger reads to the held bank and to another bank
+    push           = 1'b1;
+    push_req       = host_read(BANK, 1, 20);
+    @(negedge clk);
+    push_req       = host_read(OTHER_BANK, 7, 21);
+    push_fwd       = 1'b1;
+    push_fwd_entry = wrq_idx_t'(WRQ_ENTRY);
+    @(negedge clk);
+    push_fwd = 1'b0;
+    push_req = host_read(BANK, 2, 22);
+    @(negedge clk);
+    push_req = host_read(OTHER_BANK, 3, 23);
+    @(negedge clk);
+    push        = 1'b0;
+    scrub_valid = 1'b1;
+    scrub_addr  = '{bank: dbank_t'(BANK), row: row_t'(4), col: col_t'(1)};
+    @(negedge clk);
+    scrub_valid    = 1'b0;
+    rmw_next_valid = 1'b1;
+    rmw_next_bank  = dbank_t'(BANK);
+    wait_cycles(LIMIT + 2);
+    @(negedge clk);
+    if (queued() != 5 || !m_valid[OLDER] || !m_valid[YOUNGER] || !m_valid[SCRUB_ENTRY])
+      fail($sformatf("next merge bank: %0d reads queued, 5 pushed", queued()));
+    if (!past_limit(YOUNGER) || !past_limit(FORWARDED))
+      fail("next merge bank: the reads are not past the limit");
+
+    // Bank ready, forwarded read waiting
+    all_ready();
+    wrq_data_ready = '0;
+    accept         = 1'b1;
+    for (int n = 0; n < 40; n++) begin
+      if (pick.valid && (pick.entry == WRQ_W'(YOUNGER) || pick.entry == WRQ_W'(SCRUB_ENTRY)))
+        fail($sformatf(
+             "next merge bank: entry %0d got %s to the bank of the next merge read",
+             pick.entry,
+             pick.need.name()
+             ));
+      @(negedge clk);
+    end
+    if (m_valid[OLDER]) fail("next merge bank: the older read to the bank was not served");
+    if (m_valid[ELSEWHERE]) fail("next merge bank: the younger read to another bank was held");
+    if (!m_valid[YOUNGER] || !m_valid[SCRUB_ENTRY] || !m_valid[FORWARDED])
+      fail("next merge bank: a held read left the queue");
+
+    // No merge read due
+    rmw_next_valid = 1'b0;
+    start          = cycle;
+    while (m_valid[YOUNGER]) begin
+      @(negedge clk);
+      if (cycle - start > 12) fail("next merge bank: the younger read stayed held");
+    end
+    $display("next merge bank: the younger read was served %0d cycles after the hold ended",
+             cycle - start);
+    drive_idle();
+    drain("next merge bank");
+  endtask
+
   // Reset in traffic, then a push in the first cycle after reset.
   task automatic check_reset();
     set_rates(60, 50, 60, 80);
@@ -1032,6 +1136,7 @@ module cml_mc_rdq_tb;
     push_fwd_entry = '0;
     rmw_addr       = '0;
     rmw_entry      = '0;
+    rmw_next_bank  = '0;
     scrub_addr     = '0;
     drive_idle();
     for (int b = 0; b < int'(DBANKS); b++) begin
@@ -1051,6 +1156,7 @@ module cml_mc_rdq_tb;
     check_hit_stream();
     check_merge_behind_id_wait();
     check_merge_behind_hit_stream();
+    check_next_merge_bank();
 
     set_rates(50, 60, 70, 80);
     random_phase("random, wide", 15000, 512);
@@ -1083,11 +1189,11 @@ module cml_mc_rdq_tb;
 
     if (picks_over == 0 || picks_hit == 0 || picks_act == 0 || picks_pre == 0 ||
         picks_no_dram == 0 || picks_kept_write == 0 || held_by_id == 0 || held_by_age == 0 ||
-        held_by_copy == 0 || passed_id_wait == 0 || picks_kept_ahead == 0 || push_event_met == 0 ||
+        held_by_copy == 0 || held_by_next_merge == 0 || passed_id_wait == 0 || picks_kept_ahead == 0 || push_event_met == 0 ||
         scrub_picks == 0 || scrub_held_by_read == 0 ||
         scrub_held_by_mode == 0 || scrub_push_blocked == 0) begin
       fail($sformatf(
-           "rules not exercised: %0d over, %0d hit, %0d ACT, %0d PRE, %0d no DRAM, %0d kept in write mode, held %0d by ID, %0d by age, %0d by copy, passed %0d reads waiting for their ID, %0d merge reads ahead of older reads, %0d pushes met an event, scrub %0d picks, held %0d by reads, %0d by write mode, %0d offers refused",
+           "rules not exercised: %0d over, %0d hit, %0d ACT, %0d PRE, %0d no DRAM, %0d kept in write mode, held %0d by ID, %0d by age, %0d by copy, %0d by the next merge read, passed %0d reads waiting for their ID, %0d merge reads ahead of older reads, %0d pushes met an event, scrub %0d picks, held %0d by reads, %0d by write mode, %0d offers refused",
            picks_over,
            picks_hit,
            picks_act,
@@ -1097,6 +1203,7 @@ module cml_mc_rdq_tb;
            held_by_id,
            held_by_age,
            held_by_copy,
+           held_by_next_merge,
            passed_id_wait,
            picks_kept_ahead,
            push_event_met,
@@ -1108,8 +1215,8 @@ module cml_mc_rdq_tb;
     end
     $display("issues: %0d past the limit, %0d row hits, %0d ACT, %0d PRE, %0d without DRAM",
              picks_over, picks_hit, picks_act, picks_pre, picks_no_dram);
-    $display("holds: %0d by ID order, %0d by the age limit, %0d by copy data", held_by_id,
-             held_by_age, held_by_copy);
+    $display("holds: %0d by ID order, %0d by age, %0d by copy data, %0d by the next merge read",
+             held_by_id, held_by_age, held_by_copy, held_by_next_merge);
     $display("row hits past an old read that waits for its ID: %0d", passed_id_wait);
     $display("merge reads ahead of an older read past the limit: %0d", picks_kept_ahead);
     $display("scrub: %0d picks, held %0d cycles by other reads and %0d by write mode", scrub_picks,

@@ -53,6 +53,8 @@ module cml_mc_wrq_tb;
   dram_addr_t                    rmw_addr;
   wrq_idx_t                      rmw_entry;
   logic                          rmw_ready;
+  logic                          rmw_next_valid;
+  dbank_t                        rmw_next_bank;
   logic                          rd_beat_valid;
   rd_beat_t                      rd_beat;
   bank_event_t                   bank_event;
@@ -71,48 +73,50 @@ module cml_mc_wrq_tb;
   dbank_t                        clear_bank;
 
   cml_mc_wrq u_dut (
-      .i_clk          (clk),
-      .i_rst_n        (rst_n),
-      .i_cfg          (cfg),
-      .i_wr_valid     (wr_valid),
-      .i_wr_req       (wr_req),
-      .o_wr_ready     (wr_ready),
-      .i_wb_valid     (wb_valid),
-      .i_wb_req       (wb_req),
-      .o_wb_ready     (wb_ready),
-      .i_lookup_valid (lookup_valid),
-      .i_lookup_addr  (lookup_addr),
-      .i_lookup_count (lookup_count),
-      .o_lookup_hit   (lookup_hit),
-      .o_lookup_entry (lookup_entry),
-      .o_data_ready   (data_ready),
-      .i_copy_valid   (copy_req_valid),
-      .i_copy_entry   (copy_req_entry),
-      .i_copy_slot    (copy_req_slot),
-      .o_copy_valid   (copy_valid),
-      .o_copy         (copy),
-      .i_copy_ready   (copy_ready),
-      .o_rmw_valid    (rmw_valid),
-      .o_rmw_addr     (rmw_addr),
-      .o_rmw_entry    (rmw_entry),
-      .i_rmw_ready    (rmw_ready),
-      .i_rd_beat_valid(rd_beat_valid),
-      .i_rd_beat      (rd_beat),
-      .i_bank_event   (bank_event),
-      .i_open_valid   (open_valid),
-      .i_open_row     (open_row),
-      .i_can_act      (can_act),
-      .i_can_pre      (can_pre),
-      .i_can_cas      (can_cas),
-      .i_write_mode   (1'b1),
-      .o_pick         (pick),
-      .o_hit_pending  (hit_pending),
-      .o_count        (count),
-      .i_issue        (issue),
-      .o_wr_beat_valid(wr_beat_valid),
-      .o_wr_beat      (wr_beat),
-      .o_clear_valid  (clear_valid),
-      .o_clear_bank   (clear_bank)
+      .i_clk           (clk),
+      .i_rst_n         (rst_n),
+      .i_cfg           (cfg),
+      .i_wr_valid      (wr_valid),
+      .i_wr_req        (wr_req),
+      .o_wr_ready      (wr_ready),
+      .i_wb_valid      (wb_valid),
+      .i_wb_req        (wb_req),
+      .o_wb_ready      (wb_ready),
+      .i_lookup_valid  (lookup_valid),
+      .i_lookup_addr   (lookup_addr),
+      .i_lookup_count  (lookup_count),
+      .o_lookup_hit    (lookup_hit),
+      .o_lookup_entry  (lookup_entry),
+      .o_data_ready    (data_ready),
+      .i_copy_valid    (copy_req_valid),
+      .i_copy_entry    (copy_req_entry),
+      .i_copy_slot     (copy_req_slot),
+      .o_copy_valid    (copy_valid),
+      .o_copy          (copy),
+      .i_copy_ready    (copy_ready),
+      .o_rmw_valid     (rmw_valid),
+      .o_rmw_addr      (rmw_addr),
+      .o_rmw_entry     (rmw_entry),
+      .i_rmw_ready     (rmw_ready),
+      .o_rmw_next_valid(rmw_next_valid),
+      .o_rmw_next_bank (rmw_next_bank),
+      .i_rd_beat_valid (rd_beat_valid),
+      .i_rd_beat       (rd_beat),
+      .i_bank_event    (bank_event),
+      .i_open_valid    (open_valid),
+      .i_open_row      (open_row),
+      .i_can_act       (can_act),
+      .i_can_pre       (can_pre),
+      .i_can_cas       (can_cas),
+      .i_write_mode    (1'b1),
+      .o_pick          (pick),
+      .o_hit_pending   (hit_pending),
+      .o_count         (count),
+      .i_issue         (issue),
+      .o_wr_beat_valid (wr_beat_valid),
+      .o_wr_beat       (wr_beat),
+      .o_clear_valid   (clear_valid),
+      .o_clear_bank    (clear_bank)
   );
 
   // LINE POOL AND DRAM STORE
@@ -301,7 +305,8 @@ module cml_mc_wrq_tb;
   int wb_withdrawn = 0;  // offers withdrawn because a host write to the line came first
   int wb_over_issued = 0;  // write-backs taken while an issued entry of the line was held
   int uncounted_hits = 0;
-  int rmw_reordered = 0;  // merge reads taken ahead of an older entry with a counted read
+  int rmw_reordered = 0;
+  int rmw_next_from_pick = 0;  // cycles the next merge read came from the pick  // merge reads taken ahead of an older entry with a counted read
 
   // STIMULUS STATE
   typedef struct {
@@ -687,6 +692,24 @@ module cml_mc_wrq_tb;
         m_rmw[e] = RMW_ASKED;
         offer_seen_entry = e;
       end
+    end
+
+    // Next merge read: the request on offer, or else the model's choice of the last cycle
+    begin
+      bit     want_valid;
+      dbank_t want_bank;
+      want_valid = rmw_valid || rmw_want >= 0;
+      want_bank  = rmw_valid ? rmw_addr.bank : (rmw_want >= 0) ? pool[m_line[rmw_want]].bank : '0;
+      if (rmw_next_valid != want_valid || (want_valid && rmw_next_bank != want_bank)) begin
+        fail($sformatf(
+             "next merge read %0b bank %0d, model %0b bank %0d",
+             rmw_next_valid,
+             rmw_next_bank,
+             want_valid,
+             want_bank
+             ));
+      end
+      if (rmw_next_valid && !rmw_valid) rmw_next_from_pick++;
     end
     for (int e = 0; e < WRQ_ENTRIES; e++) begin
       if (m_held[e] && m_rmw[e] == RMW_NEED && cycle - m_rmw_since[e] > RMW_OFFER_LIMIT)
@@ -1556,9 +1579,9 @@ module cml_mc_wrq_tb;
 
     if (rmw_poisoned == 0 || issued_hits == 0 || over_age_picks == 0 || clears == 0 ||
         wb_taken_count == 0 || wb_held_by_host == 0 || wb_withdrawn == 0 || wb_over_issued == 0 ||
-        uncounted_hits == 0 || rmw_reordered == 0) begin
+        uncounted_hits == 0 || rmw_reordered == 0 || rmw_next_from_pick == 0) begin
       fail($sformatf(
-           "paths not exercised: %0d poisoned RMW, %0d issued hits, %0d old picks, %0d clears, write-backs %0d taken, %0d held by host writes, %0d withdrawn, %0d over an issued entry, %0d uncounted hits, %0d merge reads out of entry order",
+           "paths not exercised: %0d poisoned RMW, %0d issued hits, %0d old picks, %0d clears, write-backs %0d taken, %0d held by host writes, %0d withdrawn, %0d over an issued entry, %0d uncounted hits, %0d merge reads out of entry order, %0d next merge reads from the pick",
            rmw_poisoned,
            issued_hits,
            over_age_picks,
@@ -1568,12 +1591,14 @@ module cml_mc_wrq_tb;
            wb_withdrawn,
            wb_over_issued,
            uncounted_hits,
-           rmw_reordered
+           rmw_reordered,
+           rmw_next_from_pick
            ));
     end
     $display("write-backs: %0d taken, %0d over an issued entry, %0d withdrawn, %0d uncounted hits",
              wb_taken_count, wb_over_issued, wb_withdrawn, uncounted_hits);
     $display("merge reads taken ahead of an older entry with a counted read: %0d", rmw_reordered);
+    $display("next merge read shown from the pick: %0d cycles", rmw_next_from_pick);
     $display("PASS cml_mc_wrq_tb");
     $finish;
   end
