@@ -22,6 +22,14 @@ reviewer with no part in them, who worked cases through them and found MC34 and 
 probes that are now top-level tests. MC36 was found by the top-level test of MC35. The fixes of
 MC34 to MC36 have had no such review.
 
+Row MC37 was first listed as a weakness found by reasoning and then shown by a directed test.
+Its fix was given to a reviewer with no part in it, who found no fault in the new order. The
+same reviewer found MC39 and MC41 with probes, and the fault of MC38 by reasoning, which an
+adversarial top-level test written from the specification then showed. Another such test
+found MC40. The fix of MC38 was given to a second reviewer with no part in it, who found no
+fault that could be shown. MC39 to MC41 are not fixed in this release and stand in the known
+issues.
+
 The last column names the test that checks the row, as named in the test list and described in
 the controller's test plan. A row is closed only when its test passes. Rows whose feature is
 not built in this release say so in the last column.
@@ -337,3 +345,34 @@ not built in this release say so in the last column.
        The kept entry now also holds its bank against a scrub read younger than that read.
      - ``merge_gap_banks`` (seeds 1 to 7), unit ``cml_mc_rdq_tb`` (``check_next_merge_bank``),
        unit ``cml_mc_wrq_tb`` (next merge read against the model)
+   * - MC39
+     - At AGE_LIMIT 2,048, row conflicts in bank 0 keep a drain going while port 0 sends 30
+       reads of bank 12 and then a read R of another row of bank 12. The host takes R on AR
+       while the 30 host entries are full, and R's age counts only from its push, once the
+       first of the 30 has issued. R must reach the age limit a second time, and its wait
+       passes the bound of 3,042 cycles (2,018 at AGE_LIMIT 1,024), where the watchdog stops
+       the test.
+     - medium
+     - None in this release. The fix would count a read's age from its AR handshake, or keep
+       ARREADY low while the read queue has no free host entry.
+     - ``age_ar_hold`` (seeds 1 and 2), which fails
+   * - MC40
+     - With tRC 250, tREFI 1,560 nCK and tRFC 256 nCK at AGE_LIMIT 16, row hits keep three
+       refreshes postponed when a read served from a partial write starts its wait. One
+       refresh is then due every tREFI, and six fall into a wait of about 2,400 cycles, while
+       the bound allows two. R's wait passes the bound of 2,380 cycles, where the watchdog stops
+       the test.
+     - low
+     - None in this release. The refresh term of the bound would have to grow with the wait,
+       or the specification would have to limit tREFI against the row-cycle term.
+     - ``merge_break_refresh``, which fails
+   * - MC41
+     - Behind a read R served from a partial write, 30 reads of whole lines in the write queue
+       are sent, so that their copies fill the copy path when R's merge read lands. R's last
+       beat comes 65 to 68 cycles after its merge RD, beyond the 64 cycles of the bound's last
+       term, and a longer PHY read latency adds to that. The whole bound still held, with the
+       slack of the row-cycle terms.
+     - low
+     - None in this release. The last term does not count the landing, the line write and
+       the copies ahead of R's.
+     - ``merge_gap_tail`` (seeds 1 to 3) measures the time and passes on the bound
