@@ -711,17 +711,21 @@ Read-modify-write
   whose first reader came before it, whatever the number or the age of the other partial
   writes (design-review rows MC19 and MC37).
 - The reader order is a shift queue of ``RDQ_HOST_ENTRIES`` (30) entry numbers in
-  ``cml_mc_wrq_pick``, filled from slot 0. An entry joins it when a counted look-up finds it
-  with no reader and its merge read is still due at the end of that cycle. It leaves from slot
-  0 when its merge read is taken into the request register. The readers of such an entry cannot
-  copy before its data lands, and writes to its line are held, so its own merge read is the
-  only way out. Every queued entry has its own forwarded read in one of the 30 host entries of
-  the read queue, which bounds the depth.
-- Slot 0 is offered while the queue is not empty, and the age matrix picks the oldest entry
-  that needs its line otherwise. The request path thus gains only a two-way select, and none
-  of the new logic lies on the path from ``o_data_ready`` through the command pick and the
-  scheduler. The queue costs 210 flops per subchannel, where a second age matrix ordered by
-  first reader would cost 2,304.
+  ``cml_mc_wrq_pick``, filled from slot 0. A counted look-up that finds an entry with no
+  reader is registered, and the entry joins the queue in the next cycle if its merge read is
+  still due and is not taken in that cycle. It leaves from slot 0 when its merge read is taken
+  into the request register. The readers of such an entry cannot copy before its data lands,
+  and writes to its line are held, so its own merge read is the only way out. Every queued
+  entry has its own forwarded read in one of the 30 host entries of the read queue, which
+  bounds the depth.
+- Slot 0 is offered while the queue is not empty. Otherwise the age matrix picks the oldest
+  entry with a counted reader, and with none the oldest entry that needs its line. An entry
+  can have a reader without being queued only in the cycle in which it joins, and then every
+  queued entry is ahead of it, or the queue is empty and the age matrix finds it as the only
+  entry with a reader. The join is registered so that the intake's next state, which depends
+  on the scheduler's issue in the same cycle, does not reach the queue's inputs. The queue
+  costs 258 flops per subchannel, where a second age matrix ordered by first reader would cost
+  2,304.
 - ``o_rmw_next_valid`` and ``o_rmw_next_bank`` are registered and give the bank of the next
   merge read for the read queue's hold of that bank. In cycle n+1 they show the request
   register of cycle n+1 when it is valid, and otherwise the entry that the order above picked
@@ -780,8 +784,8 @@ unissued entry, that read-modify-write beats arrive in order for an entry that w
 that no write merges into an entry with a counted reader while its data is not ready,
 that the line-write and copy queues never overflow, and that two write data beats never meet.
 The reader order is asserted to be packed from slot 0, never to overflow, to hold each entry at
-most once and to hold exactly the entries with a counted reader whose merge read is due. The
-merge read offered must be one that is due. The next merge read shown must be the request's
+most once and to hold exactly the entries with a counted reader whose merge read is due,
+apart from the one joining. The merge read offered must be one that is due. The next merge read shown must be the request's
 whenever a request is offered, and must be valid in the cycle after any entry needs its line.
 A write-back is asserted to be a whole line, never taken with a host write, never merged and
 never taken while an unissued entry of its line exists.

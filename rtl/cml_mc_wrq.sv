@@ -317,8 +317,6 @@ module cml_mc_wrq
 
   assign rmw_load = rmw_pick_valid && rmw_room && (!rmw_valid_r || i_rmw_ready);
 
-  // The pick also reads the next state, so an entry whose need ends in the cycle of its first
-  // counted look-up stays out of the reader order.
   logic [WRQ_ENTRIES-1:0] rmw_need_nxt;
 
   always_comb begin
@@ -501,7 +499,6 @@ module cml_mc_wrq
       .i_bank_open    (bank_open_r),
       .i_bank         (entry_bank),
       .i_rmw_need     (rmw_need_r),
-      .i_rmw_need_next(rmw_need_nxt),
       .i_has_reader   (has_reader),
       .i_reader_add   (reader_add),
       .i_rmw_load     (rmw_load),

@@ -16,7 +16,6 @@ module cml_mc_wrq_pick
     input logic [WRQ_ENTRIES-1:0] i_bank_open,
     input dbank_t i_bank[WRQ_ENTRIES],
     input logic [WRQ_ENTRIES-1:0] i_rmw_need,
-    input logic [WRQ_ENTRIES-1:0] i_rmw_need_next,  // rmw_need after this cycle
     input logic [WRQ_ENTRIES-1:0] i_has_reader,  // a forwarded read waits for the entry
     input logic [WRQ_ENTRIES-1:0] i_reader_add,  // a look-up counts a reader in this cycle
     input logic i_rmw_load,  // the merge read on offer is taken
@@ -195,20 +194,32 @@ module cml_mc_wrq_pick
   // Entries that a forwarded read waits for go first, in the order of their first counted
   // reader, and the rest follow oldest first. An entry leaves the reader order only through its
   // own merge read, because its readers cannot copy and writes to its line are held until then.
+  // The first reader is registered and the entry joins one cycle later, so that the intake's
+  // next state stays off the queue's inputs. In that cycle the queue is either ahead of the
+  // entry or empty, and then the fallback finds the entry as the only one with a reader.
   localparam int unsigned ORDER_DEPTH = RDQ_HOST_ENTRIES;  // each entry has its read queued
 
   logic [ORDER_DEPTH-1:0] order_valid_r;  // filled from slot 0 up
   wrq_idx_t order_entry_r[ORDER_DEPTH];
-  logic [WRQ_ENTRIES-1:0] first_reader;
+  logic [WRQ_ENTRIES-1:0] first_reader_r;
+  logic [WRQ_ENTRIES-1:0] joining;
+  logic [WRQ_ENTRIES-1:0] rmw_read_set;
+  logic [WRQ_ENTRIES-1:0] rmw_oldest;
+  logic [WRQ_ENTRIES-1:0] rmw_offered;
   logic order_push;
   wrq_idx_t order_push_entry;
   logic order_pop;
   logic [ORDER_DEPTH-1:0] order_kept;
   logic [ORDER_DEPTH-1:0] order_slot;
 
-  assign first_reader = i_reader_add & ~i_has_reader & i_rmw_need_next;
-  assign order_push = first_reader != '0;
-  assign order_push_entry = encode(first_reader);
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) first_reader_r <= '0;
+    else first_reader_r <= i_reader_add & ~i_has_reader;
+  end
+
+  assign joining = first_reader_r & i_rmw_need & ~(i_rmw_load ? rmw_offered : '0);
+  assign order_push = joining != '0;
+  assign order_push_entry = encode(joining);
   assign order_pop = i_rmw_load && order_valid_r[0];
   assign order_kept = order_pop ? order_valid_r >> 1 : order_valid_r;
   assign order_slot = ~order_kept & {order_kept[ORDER_DEPTH-2:0], 1'b1};
@@ -226,11 +237,15 @@ module cml_mc_wrq_pick
   end
 
   // Pick
-  logic [WRQ_ENTRIES-1:0] rmw_oldest;
+  assign rmw_read_set = i_rmw_need & i_has_reader;
+  assign rmw_oldest   = oldest_of((rmw_read_set != '0) ? rmw_read_set : i_rmw_need);
+  assign o_rmw_valid  = i_rmw_need != '0;
+  assign o_rmw_entry  = order_valid_r[0] ? order_entry_r[0] : encode(rmw_oldest);
 
-  assign rmw_oldest  = oldest_of(i_rmw_need);
-  assign o_rmw_valid = i_rmw_need != '0;
-  assign o_rmw_entry = order_valid_r[0] ? order_entry_r[0] : encode(rmw_oldest);
+  always_comb begin
+    rmw_offered = '0;
+    rmw_offered[o_rmw_entry] = 1'b1;
+  end
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -269,9 +284,10 @@ module cml_mc_wrq_pick
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !order_twice);
   a_order_is_reader_set :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      order_set == (i_rmw_need & i_has_reader));
+      (order_set | (first_reader_r & i_rmw_need)) == (i_rmw_need & i_has_reader) &&
+      (order_set & first_reader_r) == '0);
   a_order_first_reader_one_hot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(first_reader));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(first_reader_r));
   a_rmw_pick_needed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rmw_valid |-> i_rmw_need[o_rmw_entry]);
   a_rmw_load_offered :
