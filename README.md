@@ -523,10 +523,16 @@ Measured results, from `make test` on the final RTL (PHY read latency 16 nCK unl
 | longest read wait during drains | the specification's bound, 1,506 cycles | 691 cycles | `drain_read_wait` |
 | longest read wait under a continuous write stream | the specification's bound | 592 cycles | `mc3_write_stream_read_bound` |
 | longest read wait during a partial write under heavy scrub | the specification's bound | 183 cycles | `mc10_scrub_rmw` |
-| longest read wait, random reads and writes at AGE_LIMIT 16, 32 and 128 | the specification's bound, 1,010, 1,026 and 1,122 cycles | 324, 311 and 426 cycles | `age_random` |
-| longest read wait, random reads and writes with long row timings (tRCD 37, tRAS 101, tRC 156, tRFC 835 nCK) | the specification's bound, 2,348 cycles | 1,041 cycles | `long_timing_random` |
+| longest read wait, random reads and writes at AGE_LIMIT 16, 32 and 128 | the specification's bound, 1,010, 1,026 and 1,122 cycles | 330, 337 and 386 cycles | `age_random` |
+| longest read wait, random reads and writes with long row timings (tRCD 37, tRAS 101, tRC 156, tRFC 835 nCK) | the specification's bound, 2,348 cycles | 1,040 cycles | `long_timing_random` |
 | wait of a forwarded read past its age limit whose merge read shares its bank with a later read of its ID | the specification's bound, 1,026 cycles at AGE_LIMIT 32 | 173 cycles | `age_forward_merge` |
 | longest read wait with a read served from the third of three partial writes to a bank under a row-hit stream | the specification's bound, 1,506 cycles at AGE_LIMIT 512 and 2,018 at 1,024 | 607 and 1,104 cycles | `forward_merge_behind_hits` |
+| longest read wait, partial writes read back after their B and back-to-back partial writes and reads | the specification's bound, 1,506 cycles | 151 cycles | `partial_writes` |
+| wait of a read served from the youngest of 48 partial writes in one bank, with reads of the 47 older entries after it (AGE_LIMIT 16) | the specification's bound, 1,010 cycles, and 2,488 with tRCD 40, tRP 60, tRAS 190 and tRC 250 | 467 and 174 cycles (longest read 629 and 1,962) | `merge_order_bound` |
+| longest read wait, random partial writes and forwarded reads in random, young-first and old-first order | the specification's bound at AGE_LIMIT 16, 32 and 512, and with long rows at 16 and 32 | 746, 721 and 1,046 cycles, 2,024 and 1,953 with long rows (bounds 1,010, 1,026, 1,506, 2,488 and 2,504) | `merge_random` |
+| longest read wait, adversarial cases of reads served from partial writes (chains, second readers, same-ID chains, full-queue drains, both ports) | the specification's bound | 648 of 1,010 (2,417 of 5,089 at AGE_LIMIT 4,095), 611, 629, 629 and 1,881 of 2,488 cycles | `merge_break_*` except `merge_break_refresh` |
+| wait of a read served from a partial write behind 27 merge reads, each with a younger read of its bank sent into the gap before it | the specification's bound, 1,010 cycles, and 2,488 with long rows | at most 570 and 1,244 cycles, 28.5 cycles from merge RD to merge RD on average with long rows | `merge_gap_banks` |
+| merge RD to last R beat of a read served from a partial write, with the copy path full | none stated (the bound's last term is 64) | 65 to 68 cycles; the whole wait 681 of 1,010 and 2,014 of 2,488 cycles | `merge_gap_tail` |
 | refreshes owed at most, also across PHY updates at the limit | 4 | 4 | `refresh_postpone`, `mc9_update_limits` |
 | PHY update, request to acknowledge | the specification's bound, 261 cycles (380 with PRAC) | 22 cycles (147 with PRAC, at the refresh limit) | `dfi_updates`, `mc9_update_limits` |
 | RAA of the hammered bank | at most RAAMMT (40 in the test) | 40 | `rfm_hammer` |
@@ -620,7 +626,11 @@ None of the rows is a hang.
 | memory controller: scrub under write-only traffic | The scheduler stays in write mode while no host read waits and the write queue is not empty, so a steady stream of writes alone holds the scrub read, and the patrol, back without bound. The scrub read has no age limit, so the specification gives no bound in cycles on a line's visit gap, only the pass period plus the read's own delay. |
 | memory controller: demand write-back | With a failed device that is not yet marked, nearly every host read asks for a demand write-back, and most requests are dropped (and counted) while the four-entry queue of each subchannel is full. A write-back is cancelled by a write queue entry of its line up to the entry's release, even when that entry has issued, which can drop a safe write-back. |
 | memory controller: merge reads in flight | At most three read-modify-write reads are in flight per subchannel since the op-queue fix (design review MC27), which caps the rate of partial writes. That cap was not measured. The unit case `check_rmw_landing_burst` does not fail on the old RTL, so the fix is shown only by `mc1_scrub_write_race`. |
-| memory controller: merge-read order in the write queue | Among entries with a waiting forwarded read, the write queue offers the merge read of the oldest entry first, not that of the entry whose reader came first. A read served from a young partial write can therefore wait behind the merge reads of older partial writes that younger reads are waiting for, one row cycle each at the age limit, beyond the specification's bound on a read's wait. This was found by reasoning and no test builds it. Offering entries in the order of their first waiting reader would close it. |
+| `age_ar_hold` | Fails on both seeds (design review MC39). The host takes a read on AR into its AR register while the read queue has no free host entry, and the read's age counts only from its push into the queue. During a drain held by row conflicts a read taken that way reaches the age limit twice, and its wait passes the bound at AGE_LIMIT 2,048 and 1,024. At the reset limit the second wait is shorter than the service of the older reads, and the test does not fail. |
+| `merge_break_refresh` | Fails (design review MC40). With the postponed refreshes at their limit one refresh is due every tREFI, so with a short tREFI (1,560 nCK, the fine-granularity value of a hot part) and long row timings more than the two refreshes that the bound allows fall into one wait. The bound holds only while the time after the age limit is shorter than about one tREFI. |
+| memory controller: last term of the bound | After the merge read of a read served from a partial write lands, the landing, the line write and the copies already in the copy path come before its R beats. `merge_gap_tail` measures 65 to 68 cycles from the merge RD to the last beat, beyond the 64 cycles of the bound's last term, and a longer PHY read latency adds to that (design review MC41). The whole bound held in every test, with the slack of the row-cycle terms. |
+| memory controller: merge-read bank hold | Only the bank of the next merge read is held from younger reads, so the bank of the one after it can still be opened to another row while the next one is served. A reviewer's scratch runs that aimed younger reads at that bank stayed within the bound (at most 1,326 of 2,488 cycles), and no test has shown a miss. The bank of the write queue's pick reaches the read queue one cycle late, which matters only while no merge read is requested, for example at AGE_LIMIT 0. Younger reads past their own age limit now wait while the hold lasts. That every held read is released within its own bound was worked out by reading only. |
+| memory controller: row timings in the bound | The bound charges one row cycle (tRC) per read ahead, which assumes that tRCD + tRTP + tRP is at most tRC. The registers only require tRAS above tRCD, so a setting that breaks the assumption can break the bound. Found by reasoning, with no test. |
 | memory controller: forced RFM count | No signal tells the scheduler that an ACT waits for a bank, so every RFM issued because a bank reached RAAMMT counts as forced. |
 | memory controller: back-off limits | Two or four RFMab per back-off at the reset `t_rfmab` (118 cycles apart) do not fit the 8-bit `abo_window`, so such settings need a shorter `t_rfmab`. Back-off RFMs go ahead of a refresh at its limit, so the refresh rule holds only while alerts come at least ceil(`t_rfmab`/4) + 8 cycles apart, as the specification states. |
 | memory controller: marked decoding | With a device marked, a single-symbol error on any other device is detected, not corrected (one erasure leaves one check symbol). An error on the marked device together with an error on one other device is reported as poison instead of detected for 1 in 255 error values, with RUSER set either way, so the logs count those words as poison. A poisoned word with an error on an unmarked device other than the marked one decodes as a correction for 90 of 22,950 patterns (0.39%), as the specification states. |
