@@ -190,11 +190,17 @@ another channel or subchannel gives DECERR and an unsupported shape gives SLVERR
 Reads
 ~~~~~
 
-The mapped AR is registered once and pushed into the read queue in the next cycle while
-``i_host_space`` is high, so the push of an idle read comes one cycle after its AR. The write
-queue answers the look-up in the push cycle, and ``o_rd_fwd`` is that answer for an OKAY read
-and low for an error read. ARREADY is high when the register is empty or is being pushed, which
-keeps one read a cycle flowing.
+The mapped AR is registered once and is always pushed into the read queue in the next cycle,
+so a read's age in the queue starts one cycle after its AR handshake. The write queue answers
+the look-up in the push cycle, and ``o_rd_fwd`` is that answer for an OKAY read and low for an
+error read.
+
+ARREADY is high only when the read it would take is sure to find a free host entry in the next
+cycle. With the register empty that needs one free host entry (``i_host_space``). With the
+register full, its read is pushed in this cycle and takes one entry, so ARREADY needs two
+(``i_host_space2``). The read queue derives both flags from its valid bits alone, and ARREADY
+does not depend on ARVALID. Reads are taken one a cycle while at least two host entries are
+free.
 
 Writes
 ~~~~~~
@@ -334,8 +340,8 @@ Read queue
 ``cml_mc_rdq`` holds ``RDQ_ENTRIES`` (32) reads per subchannel, all in flops. Entries 0 to 29
 take host reads. Entry 30 is kept for the read-modify-write read of the write queue and entry
 31 for the scrub read. Host reads cannot hold out a merge, and neither can scrub (design-review
-row MC10). A host read takes the lowest free host entry. ``o_host_space`` and ``o_rmw_ready``
-come from the registered valid bits. ``o_scrub_ready`` also stays low in a cycle with a host
+row MC10). A host read takes the lowest free host entry. ``o_host_space``, ``o_host_space2`` and
+``o_rmw_ready`` come from the registered valid bits. ``o_scrub_ready`` also stays low in a cycle with a host
 push, because the top then uses the write queue look-up for the host read. An entry freed in a
 cycle takes a new read from the next cycle on.
 
@@ -483,6 +489,8 @@ fields are read through the pick select. The scheduler must therefore issue the 
      - High when
    * - ``o_host_space``
      - some host entry is free
+   * - ``o_host_space2``
+     - at least two host entries are free
    * - ``o_rmw_ready``
      - entry 30 is free
    * - ``o_scrub_ready``

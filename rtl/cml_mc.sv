@@ -158,6 +158,7 @@ module cml_mc
     logic       rd_fwd;
     wrq_idx_t   rd_fwd_entry;
     logic       host_space;
+    logic       host_space2;
     logic       lookup_hit;
     wrq_idx_t   lookup_entry;
     logic       wr_valid;
@@ -276,6 +277,7 @@ module cml_mc
         .o_rd_fwd         (rd_fwd),
         .o_rd_fwd_entry   (rd_fwd_entry),
         .i_host_space     (host_space),
+        .i_host_space2    (host_space2),
         .i_lookup_hit     (lookup_hit),
         .i_lookup_entry   (lookup_entry),
         .o_wr_valid       (wr_valid),
@@ -300,6 +302,7 @@ module cml_mc
         .i_push_fwd        (rd_fwd),
         .i_push_fwd_entry  (rd_fwd_entry),
         .o_host_space      (host_space),
+        .o_host_space2     (host_space2),
         .i_rmw_valid       (rmw_valid),
         .i_rmw_addr        (rmw_addr),
         .i_rmw_entry       (rmw_entry),

@@ -50,7 +50,8 @@ module cml_mc_host
     output rd_req_t  o_rd_req,
     output logic     o_rd_fwd,
     output wrq_idx_t o_rd_fwd_entry,
-    input  logic     i_host_space,
+    input  logic     i_host_space,    // at least one free host entry
+    input  logic     i_host_space2,   // at least two free host entries
     input  logic     i_lookup_hit,    // combinational answer to the look-up
     input  wrq_idx_t i_lookup_entry,
 
@@ -137,7 +138,11 @@ module cml_mc_host
       i_cfg.map_mask, i_cfg.map_pick, i_cfg.channel, i_s_araddr, i_s_arlen, i_s_arsize, i_s_arburst
   );
   assign rd_push = ar_valid_r && i_host_space;
-  assign o_s_arready = i_rst_n && i_cfg.normal_mode && (!ar_valid_r || i_host_space);
+
+  // A read is taken only when a host entry is sure to be free for it in the next cycle, after
+  // this cycle's push. It then never waits here, and its age in the read queue starts one
+  // cycle after its AR handshake.
+  assign o_s_arready = i_rst_n && i_cfg.normal_mode && (ar_valid_r ? i_host_space2 : i_host_space);
   assign ar_fire = i_s_arvalid && o_s_arready;
 
   always_ff @(posedge i_clk) begin
@@ -709,6 +714,14 @@ module cml_mc_host
       o_wr_valid && !i_wr_ready |=> o_wr_valid && $stable(
       o_wr_req
   ));
+
+  // Read push
+  a_ar_pushed_next_cycle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ar_fire |=> rd_push);
+  a_ar_held_without_push :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ar_valid_r && !rd_push |-> !o_s_arready);
+  a_space2_within_space :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_host_space2 |-> i_host_space);
 
   // Return ring
   a_alloc_in_ring_order :

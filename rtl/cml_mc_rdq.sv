@@ -11,7 +11,8 @@ module cml_mc_rdq
     input  rd_req_t  i_push_req,
     input  logic     i_push_fwd,        // served from a write queue entry
     input  wrq_idx_t i_push_fwd_entry,
-    output logic     o_host_space,
+    output logic     o_host_space,      // at least one free host entry
+    output logic     o_host_space2,     // at least two free host entries
 
     // KEPT ENTRIES
     input  logic       i_rmw_valid,
@@ -133,6 +134,7 @@ module cml_mc_rdq
 
   assign host_free = ~valid_r[HOSTS-1:0];
   assign o_host_space = |host_free;
+  assign o_host_space2 = |(host_free & ~host_first);
   assign o_rmw_ready = !valid_r[RMW_ENTRY];
   assign o_scrub_ready = !valid_r[SCRUB_ENTRY] && !i_push;
   assign rmw_push = i_rmw_valid && o_rmw_ready;
@@ -589,6 +591,8 @@ module cml_mc_rdq
   // Queue space
   a_push_with_space :
   assert property (@(posedge i_clk) !i_rst_n || !i_push || o_host_space);
+  a_host_space2_count :
+  assert property (@(posedge i_clk) !i_rst_n || o_host_space2 == ($countones(host_free) >= 2));
   a_push_known_resp :
   assert property (@(posedge i_clk) !i_rst_n || !i_push || !i_push_fwd ||
                    i_push_req.resp == MC_RESP_OKAY);

@@ -62,6 +62,7 @@ module cml_mc_host_tb;
   logic                         rd_fwd;
   wrq_idx_t                     rd_fwd_entry;
   logic                         host_space;
+  logic                         host_space2;
   logic                         lookup_hit;
   wrq_idx_t                     lookup_entry;
   logic                         wr_valid;
@@ -118,6 +119,7 @@ module cml_mc_host_tb;
       .o_rd_fwd         (rd_fwd),
       .o_rd_fwd_entry   (rd_fwd_entry),
       .i_host_space     (host_space),
+      .i_host_space2    (host_space2),
       .i_lookup_hit     (lookup_hit),
       .i_lookup_entry   (lookup_entry),
       .o_wr_valid       (wr_valid),
@@ -398,7 +400,8 @@ module cml_mc_host_tb;
   int w_rate = 60;
   int rready_rate = 80;
   int bready_rate = 80;
-  int space_rate = 80;
+  int queue_entries = RDQ_HOST_ENTRIES;  // host entries of the modelled read queue
+  int queue_free = 0;  // free host entries in this cycle
   int wr_ready_rate = 70;
   int issue_rate = 60;
   int copy_rate = 60;
@@ -424,6 +427,12 @@ module cml_mc_host_tb;
   int early_w_beats = 0;
   int copies_refused = 0;
   int fwd_reads = 0;
+  int ar_full = 0;  // AR offered with no free host entry
+  int ar_one_free = 0;  // AR offered with one free entry and no read to push
+  int ar_one_free_push = 0;  // AR offered with one free entry and a read to push
+  int ar_two_free_push = 0;  // AR offered with two free entries and a read to push
+  int ar_back_to_back = 0;  // AR handshakes in consecutive cycles
+  int last_ar = -2;
   int first_r = -1;
   int last_r = -1;
   int r_window_beats = 0;
@@ -457,7 +466,8 @@ module cml_mc_host_tb;
 
   // SAMPLE AND CHECK, ONCE A CYCLE BEFORE THE RISING EDGE
   task automatic sample();
-    // Read push, exactly one cycle after the AR while there is space
+    // AR, then the push of the read taken in the cycle before
+    check_arready();
     checks_push();
 
     if (arvalid && arready) begin
@@ -465,6 +475,8 @@ module cml_mc_host_tb;
       read = ar_queue.pop_front();
       read.ar_cycle = cycle;
       ar_taken.push_back(read);
+      if (last_ar == cycle - 1) ar_back_to_back++;
+      last_ar = cycle;
     end
 
     if (rvalid && rready) check_r_beat();
@@ -504,13 +516,34 @@ module cml_mc_host_tb;
     if (bvalid && bready) check_b();
   endtask
 
+  // A read may be taken only if the queue keeps a free host entry for it after the push of
+  // the read taken before, and then it must be.
+  task automatic check_arready();
+    int room;
+    bit expected;
+    room = queue_free - ar_taken.size();
+    expected = cfg.normal_mode && room > 0;
+    if (arready != expected) begin
+      fail($sformatf("ARREADY %0d, expected %0d (%0d free host entries, %0d reads to push)",
+                     arready, expected, queue_free, ar_taken.size()));
+    end
+    if (arvalid && cfg.normal_mode) begin
+      if (queue_free == 0) ar_full++;
+      if (queue_free == 1 && ar_taken.size() == 0) ar_one_free++;
+      if (queue_free == 1 && ar_taken.size() == 1) ar_one_free_push++;
+      if (queue_free == 2 && ar_taken.size() == 1) ar_two_free_push++;
+    end
+  endtask
+
   task automatic checks_push();
     bit expected;
-    expected = (ar_taken.size() > 0) && host_space;
+    expected = ar_taken.size() > 0;
     if (rd_push != expected) begin
-      fail($sformatf("o_rd_push %0d, expected %0d (%0d ARs waiting, space %0d)", rd_push,
-                     expected, ar_taken.size(), host_space));
+      fail($sformatf("o_rd_push %0d, expected %0d (%0d ARs waiting, %0d free host entries)",
+                     rd_push, expected, ar_taken.size(), queue_free));
     end
+    if (ar_taken.size() > 1) fail("a read waited past the cycle after its AR");
+    if (rd_push && queue_free == 0) fail("push into a full read queue");
     if (rd_push) begin
       read_t       read;
       dram_addr_t  addr;
@@ -617,10 +650,14 @@ module cml_mc_host_tb;
     drive_aw_w();
     rready     = chance(rready_rate);
     bready     = chance(bready_rate);
-    host_space = chance(space_rate);
     lookup_hit = chance(fwd_rate);
     lookup_entry = wrq_idx_t'($urandom);
     wr_ready   = chance(wr_ready_rate);
+
+    // Space as the queue holds it from the last edge, before this cycle's push and issue
+    queue_free  = queue_entries - issue_pool.size();
+    host_space  = queue_free >= 1;
+    host_space2 = queue_free >= 2;
     drive_issue();
     drive_dram();
     drive_copy();
@@ -905,7 +942,7 @@ module cml_mc_host_tb;
     w_rate = 0;
     rready_rate = 100;
     bready_rate = 100;
-    space_rate = 100;
+    queue_entries = RDQ_HOST_ENTRIES;
     wr_ready_rate = 100;
     issue_rate = 100;
     copy_rate = 100;
@@ -1028,6 +1065,54 @@ module cml_mc_host_tb;
     drain("write stream");
   endtask
 
+  // DIRECTED: READ QUEUE SPACE
+  // With issue held, ARs are offered back to back into a read queue of four host entries. The
+  // first four are taken in consecutive cycles, and none is taken while the queue is full.
+  // Each single issue then lets exactly one more in.
+  task automatic test_ar_space();
+    int taken;
+    set_fast();
+    issue_rate = 0;
+    queue_entries = 4;
+    for (int i = 0; i < 12; i++) begin
+      read_t read;
+      read.seq = read_seq++;
+      read.id = mc_id_t'($urandom_range(7, 0));
+      read.shape = '{addr: random_addr(0, 1'b0, 0), len: 1, size: 5, burst: 1};
+      read.resp = MC_RESP_OKAY;
+      read.beats_sent = 0;
+      ar_queue.push_back(read);
+    end
+    ar_rate = 100;
+    taken = ar_back_to_back;
+    run(24);
+    if (ar_queue.size() != 8 || ar_back_to_back - taken != 3)
+      fail($sformatf("read queue space: %0d ARs taken, %0d back to back, expected 4 and 3",
+                     12 - ar_queue.size(), ar_back_to_back - taken));
+    for (int n = 0; n < 4; n++) begin
+      issue_rate = 100;
+      step();
+      issue_rate = 0;
+      run(12);
+      if (ar_queue.size() != 7 - n)
+        fail($sformatf("read queue space: %0d ARs taken after %0d single issues", 12 -
+                       ar_queue.size(), n + 1));
+    end
+
+    // Two issues in consecutive cycles let two more in, the second while the first is pushed
+    issue_rate = 100;
+    run(2);
+    issue_rate = 0;
+    run(12);
+    if (ar_queue.size() != 2)
+      fail($sformatf("read queue space: %0d ARs left after two issues, expected 2",
+                     ar_queue.size()));
+    issue_rate = 100;
+    drain("read queue space");
+    $display("read queue space: ARs with the queue full %0d, one free %0d (%0d with a push), two free with a push %0d cycles",
+             ar_full, ar_one_free, ar_one_free_push, ar_two_free_push);
+  endtask
+
   // DIRECTED: INIT MODE
   task automatic test_init_mode();
     cfg.normal_mode = 1'b0;
@@ -1084,6 +1169,8 @@ module cml_mc_host_tb;
     rready          = 1'b0;
     bready          = 1'b0;
     host_space      = 1'b0;
+    host_space2     = 1'b0;
+    queue_free      = 0;
     lookup_hit      = 1'b0;
     lookup_entry    = '0;
     wr_ready        = 1'b0;
@@ -1096,14 +1183,14 @@ module cml_mc_host_tb;
   endtask
 
   task automatic set_rates(input int ar, input int aw, input int w, input int r, input int b,
-                           input int space, input int wr, input int issue, input int copies,
+                           input int entries, input int wr, input int issue, input int copies,
                            input int fwd);
     ar_rate         = ar;
     aw_rate         = aw;
     w_rate          = w;
     rready_rate     = r;
     bready_rate     = b;
-    space_rate      = space;
+    queue_entries   = entries;
     wr_ready_rate   = wr;
     issue_rate      = issue;
     copy_rate       = copies;
@@ -1132,20 +1219,22 @@ module cml_mc_host_tb;
     stream("streaming INCR reads", 400, 0);
     stream("streaming WRAP and INCR reads", 400, 50);
     write_stream();
+    test_ar_space();
 
-    set_rates(50, 50, 60, 80, 80, 80, 70, 60, 60, 20);
+    set_rates(50, 50, 60, 80, 80, RDQ_HOST_ENTRIES, 70, 60, 60, 20);
     random_phase("random, reset masks", 8000);
     new_map(1'b0);
+    set_rates(50, 50, 60, 80, 80, 3, 70, 30, 60, 20);
     random_phase("random, random masks", 8000);
-    set_rates(70, 40, 90, 30, 30, 50, 30, 70, 30, 40);
+    set_rates(70, 40, 90, 30, 30, 2, 30, 70, 30, 40);
     error_rate = 30;
     random_phase("random, backpressure and errors", 8000);
-    set_rates(60, 10, 90, 90, 90, 90, 90, 40, 20, 50);
+    set_rates(60, 10, 90, 90, 90, 1, 90, 40, 20, 50);
     random_phase("random, W ahead of AW", 8000);
-    set_rates(80, 60, 60, 100, 100, 100, 100, 100, 100, 10);
+    set_rates(80, 60, 60, 100, 100, RDQ_HOST_ENTRIES, 100, 100, 100, 10);
     error_rate = 10;
     random_phase("random, no backpressure", 8000);
-    set_rates(50, 50, 60, 60, 60, 70, 60, 60, 60, 20);
+    set_rates(50, 50, 60, 60, 60, 4, 60, 60, 60, 20);
     test_init_mode();
     new_map(1'b0);
     reset_in_traffic();
@@ -1157,6 +1246,12 @@ module cml_mc_host_tb;
     if (figure_misses.size() > 0) fail("a streaming figure was missed");
     if (early_w_beats == 0) fail("no W beat came before its AW");
     if (fwd_reads == 0 || r_error_beats == 0 || write_errors == 0) fail("a path was not exercised");
+    $display("AR offered: %0d cycles with the queue full, %0d with one free entry, %0d with one free entry and a push, %0d with two free entries and a push, %0d back to back",
+             ar_full, ar_one_free, ar_one_free_push, ar_two_free_push, ar_back_to_back);
+    if (ar_full < 10 || ar_one_free < 10 || ar_one_free_push < 10 || ar_two_free_push < 10 ||
+        ar_back_to_back < 10) begin
+      fail("an ARREADY case was not exercised");
+    end
     $display("PASS cml_mc_host_tb");
     $finish;
   end

@@ -28,6 +28,7 @@ module cml_mc_rdq_tb;
   logic                          push_fwd;
   wrq_idx_t                      push_fwd_entry;
   logic                          host_space;
+  logic                          host_space2;
   logic                          rmw_valid;
   dram_addr_t                    rmw_addr;
   wrq_idx_t                      rmw_entry;
@@ -67,6 +68,7 @@ module cml_mc_rdq_tb;
       .i_push_fwd       (push_fwd),
       .i_push_fwd_entry (push_fwd_entry),
       .o_host_space     (host_space),
+      .o_host_space2    (host_space2),
       .i_rmw_valid      (rmw_valid),
       .i_rmw_addr       (rmw_addr),
       .i_rmw_entry      (rmw_entry),
@@ -169,6 +171,7 @@ module cml_mc_rdq_tb;
   int scrub_held_by_mode = 0;
   int scrub_push_blocked = 0;  // scrub offers refused because of a host push
   int longest_wait = 0;
+  int space_levels[3] = '{0, 0, 0};  // cycles with no, one and two free host entries
 
   function automatic bit host(input int e);
     return e < int'(HOSTS);
@@ -233,6 +236,13 @@ module cml_mc_rdq_tb;
       if (i != e && m_valid[i] && m_id[i] == m_id[e] && m_seq[i] < m_seq[e]) return 1;
     end
     return 0;
+  endfunction
+
+  function automatic int free_hosts();
+    int count;
+    count = 0;
+    for (int e = 0; e < int'(HOSTS); e++) if (!m_valid[e]) count++;
+    return count;
   endfunction
 
   function automatic int lowest_free_host();
@@ -361,6 +371,9 @@ module cml_mc_rdq_tb;
     end
     if (host_space != (lowest_free_host() >= 0))
       fail($sformatf("host space %0b, model %0b", host_space, lowest_free_host() >= 0));
+    if (host_space2 != (free_hosts() > 1))
+      fail($sformatf("host space for two %0b, %0d free host entries", host_space2, free_hosts()));
+    if (free_hosts() < 3) space_levels[free_hosts()]++;
     if (rmw_ready != !m_valid[RMW_ENTRY]) fail("RMW ready differs from the model");
     if (scrub_ready != (!m_valid[SCRUB_ENTRY] && !push)) fail("scrub ready differs from the model");
     if (host_waiting != any_host) fail("host waiting differs from the model");
@@ -1090,6 +1103,61 @@ module cml_mc_rdq_tb;
     drain("next merge bank");
   endtask
 
+  // Space flags at the last fill levels. Error reads are pushed back to back with no issue
+  // until every host entry is taken. An error read needs no DRAM, so each accepted pick then
+  // frees exactly one entry.
+  task automatic expect_space(input string step, input int free);
+    #1;
+    if (free_hosts() != free)
+      fail($sformatf("host space, %s: the model has %0d free entries", step, free_hosts()));
+    if (host_space != (free > 0) || host_space2 != (free > 1))
+      fail($sformatf("host space, %s: flags %0b %0b with %0d free entries", step, host_space,
+                     host_space2, free));
+  endtask
+
+  task automatic check_host_space();
+    random_on     = 0;
+    cfg.age_limit = AGE_W'(AGE_TOP);
+    @(negedge clk);
+    all_ready();
+    drive_idle();
+    expect_space("empty", HOSTS);
+    for (int n = 0; n < int'(HOSTS); n++) begin
+      push          = 1'b1;
+      push_req      = host_read(n % 32, 0, n);
+      push_req.resp = MC_RESP_SLVERR;
+      @(negedge clk);
+      expect_space("filling", HOSTS - n - 1);
+    end
+    push = 1'b0;
+    @(negedge clk);
+    expect_space("full", 0);
+
+    // One issue, then an issue and a push in one cycle
+    accept = 1'b1;
+    @(negedge clk);
+    accept = 1'b0;
+    expect_space("one issue", 1);
+    accept = 1'b1;
+    push   = 1'b1;
+    @(negedge clk);
+    accept = 1'b0;
+    push   = 1'b0;
+    expect_space("issue and push", 1);
+
+    // Second free entry, then a push that leaves one
+    accept = 1'b1;
+    @(negedge clk);
+    accept = 1'b0;
+    expect_space("second issue", 2);
+    push = 1'b1;
+    @(negedge clk);
+    push = 1'b0;
+    expect_space("push from two", 1);
+    drive_idle();
+    drain("host space");
+  endtask
+
   // Reset in traffic, then a push in the first cycle after reset.
   task automatic check_reset();
     set_rates(60, 50, 60, 80);
@@ -1157,6 +1225,7 @@ module cml_mc_rdq_tb;
     check_merge_behind_id_wait();
     check_merge_behind_hit_stream();
     check_next_merge_bank();
+    check_host_space();
 
     set_rates(50, 60, 70, 80);
     random_phase("random, wide", 15000, 512);
@@ -1187,11 +1256,14 @@ module cml_mc_rdq_tb;
     id_span   = 16;
     random_phase("random, after reset", 10000, 200);
 
+    $display("host space: %0d cycles full, %0d with one free entry, %0d with two", space_levels[0],
+             space_levels[1], space_levels[2]);
     if (picks_over == 0 || picks_hit == 0 || picks_act == 0 || picks_pre == 0 ||
         picks_no_dram == 0 || picks_kept_write == 0 || held_by_id == 0 || held_by_age == 0 ||
         held_by_copy == 0 || held_by_next_merge == 0 || passed_id_wait == 0 || picks_kept_ahead == 0 || push_event_met == 0 ||
         scrub_picks == 0 || scrub_held_by_read == 0 ||
-        scrub_held_by_mode == 0 || scrub_push_blocked == 0) begin
+        scrub_held_by_mode == 0 || scrub_push_blocked == 0 || space_levels[0] == 0 ||
+        space_levels[1] == 0 || space_levels[2] == 0) begin
       fail($sformatf(
            "rules not exercised: %0d over, %0d hit, %0d ACT, %0d PRE, %0d no DRAM, %0d kept in write mode, held %0d by ID, %0d by age, %0d by copy, %0d by the next merge read, passed %0d reads waiting for their ID, %0d merge reads ahead of older reads, %0d pushes met an event, scrub %0d picks, held %0d by reads, %0d by write mode, %0d offers refused",
            picks_over,
