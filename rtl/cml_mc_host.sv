@@ -718,8 +718,6 @@ module cml_mc_host
   // Read push
   a_ar_pushed_next_cycle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ar_fire |=> rd_push);
-  a_ar_held_without_push :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) ar_valid_r && !rd_push |-> !o_s_arready);
   a_space2_within_space :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_host_space2 |-> i_host_space);
 

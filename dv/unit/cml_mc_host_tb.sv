@@ -1109,7 +1109,10 @@ module cml_mc_host_tb;
                      ar_queue.size()));
     issue_rate = 100;
     drain("read queue space");
-    $display("read queue space: ARs with the queue full %0d, one free %0d (%0d with a push), two free with a push %0d cycles",
+    $display({
+             "read queue space, cycles since the start of the run: ARs with the queue full %0d, ",
+             "one free %0d (%0d with a push), two free with a push %0d"
+             },
              ar_full, ar_one_free, ar_one_free_push, ar_two_free_push);
   endtask
 
@@ -1246,7 +1249,10 @@ module cml_mc_host_tb;
     if (figure_misses.size() > 0) fail("a streaming figure was missed");
     if (early_w_beats == 0) fail("no W beat came before its AW");
     if (fwd_reads == 0 || r_error_beats == 0 || write_errors == 0) fail("a path was not exercised");
-    $display("AR offered: %0d cycles with the queue full, %0d with one free entry, %0d with one free entry and a push, %0d with two free entries and a push, %0d back to back",
+    $display({
+             "AR offered: %0d cycles with the queue full, %0d with one free entry, %0d with one ",
+             "free entry and a push, %0d with two free entries and a push, %0d back to back"
+             },
              ar_full, ar_one_free, ar_one_free_push, ar_two_free_push, ar_back_to_back);
     if (ar_full < 10 || ar_one_free < 10 || ar_one_free_push < 10 || ar_two_free_push < 10 ||
         ar_back_to_back < 10) begin
