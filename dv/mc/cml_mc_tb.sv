@@ -546,6 +546,131 @@ module cml_mc_tb
     rst_prev_low = !rst_n;
   end
 
+  // READ WAIT BOUND
+  // Tests with the bound on send no error bursts, so its error burst term is zero here.
+  localparam longint LAST_TERM = 226;  // from the command to the last R beat
+  localparam int MAX_REFRESHES = 64;
+
+  function automatic longint quarter_up(input longint clocks);
+    return (clocks + 3) / 4;
+  endfunction
+
+  // Timing fields the bound and its condition use, every other field zero
+  function automatic mc_timing_t bound_fields(input mc_timing_t t);
+    mc_timing_t fields;
+    fields = '0;
+    fields.cwl = t.cwl;
+    fields.t_rcd = t.t_rcd;
+    fields.t_rrd_s = t.t_rrd_s;
+    fields.t_rrd_l = t.t_rrd_l;
+    fields.t_faw = t.t_faw;
+    fields.t_ccd_s = t.t_ccd_s;
+    fields.t_ccd_l = t.t_ccd_l;
+    fields.t_rp = t.t_rp;
+    fields.t_ras = t.t_ras;
+    fields.t_rc = t.t_rc;
+    fields.t_rtp = t.t_rtp;
+    fields.t_wr = t.t_wr;
+    fields.t_rfc = t.t_rfc;
+    fields.t_refi = t.t_refi;
+    return fields;
+  endfunction
+
+  function automatic string bound_fields_text(input mc_timing_t t);
+    return $sformatf(
+        {
+          "CWL %0d tRCD %0d tRP %0d tRAS %0d tRC %0d tRRD_S %0d tRRD_L %0d tFAW %0d tCCD_S %0d ",
+          "tCCD_L %0d tRTP %0d tWR %0d tRFC %0d tREFI %0d"
+        },
+        t.cwl,
+        t.t_rcd,
+        t.t_rp,
+        t.t_ras,
+        t.t_rc,
+        t.t_rrd_s,
+        t.t_rrd_l,
+        t.t_faw,
+        t.t_ccd_s,
+        t.t_ccd_l,
+        t.t_rtp,
+        t.t_wr,
+        t.t_rfc,
+        t.t_refi
+    );
+  endfunction
+
+  function automatic longint most(input longint a, input longint b);
+    return (a > b) ? a : b;
+  endfunction
+
+  // One row cycle of a bank in DRAM clocks, with its RD and next ACT each held back once by
+  // commands to other banks
+  function automatic longint row_cycle(input mc_timing_t t);
+    longint ccd;
+    longint act_gap;
+    longint clocks;
+    ccd = most(longint'(t.t_ccd_s), longint'(t.t_ccd_l));
+    act_gap = most(most(longint'(t.t_rrd_s), longint'(t.t_rrd_l)), longint'(t.t_faw));
+    clocks = most(longint'(t.t_rc), longint'(t.t_ras) + longint'(t.t_rp));
+    clocks = most(clocks, longint'(t.t_rcd) + ccd + longint'(t.t_rtp) + longint'(t.t_rp));
+    clocks = most(clocks, 12);
+    return clocks + act_gap + 4;
+  endfunction
+
+  // Start of service: what holds the read's bank when it reaches the age limit, in cycles
+  function automatic longint start_cycles(input mc_timing_t t);
+    longint write_hold;
+    write_hold = longint'(t.cwl) + 8 + longint'(t.t_wr) + longint'(t.t_rp);
+    return quarter_up(most(row_cycle(t), write_hold)) + 3;
+  endfunction
+
+  // One refresh with the row cycle it can overtake, in controller cycles
+  function automatic longint refresh_cycles(input mc_timing_t t);
+    return quarter_up(longint'(t.t_rfc) + row_cycle(t)) + 1;
+  endfunction
+
+  // Condition on tREFI under which the bound holds
+  function automatic bit bound_settings_ok(input mc_timing_t t);
+    longint busy;
+    busy = longint'(t.t_rfc);
+    if (longint'(t.t_rc) > busy) busy = longint'(t.t_rc);
+    if (longint'(t.t_rtp) + longint'(t.t_rp) > busy) busy = longint'(t.t_rtp) + longint'(t.t_rp);
+    if (longint'(t.cwl) + 8 + longint'(t.t_wr) + longint'(t.t_rp) > busy) begin
+      busy = longint'(t.cwl) + 8 + longint'(t.t_wr) + longint'(t.t_rp);
+    end
+    if (longint'(t.t_ras) + longint'(t.t_rp) > busy) busy = longint'(t.t_ras) + longint'(t.t_rp);
+    return longint'(t.t_refi) >= 4 * (refresh_cycles(t) + quarter_up(busy) + 2);
+  endfunction
+
+  // Refreshes counted in the bound. The test n >= 2 + floor(4 B / tREFI) is written as
+  // 4 B < (n - 1) tREFI to avoid the divide, which also ends the search when tREFI is zero.
+  function automatic int bound_refreshes(input mc_timing_t t, input longint age_limit);
+    longint fixed;
+    longint bound;
+    string  fields;
+    fixed = age_limit + 34 * quarter_up(row_cycle(t)) + start_cycles(t) + LAST_TERM;
+    for (int n = 2; n <= MAX_REFRESHES; n++) begin
+      bound = fixed + longint'(n) * refresh_cycles(t);
+      if (4 * bound < (longint'(n) - 1) * longint'(t.t_refi)) return n;
+    end
+    fields = bound_fields_text(t);
+    tb_fail($sformatf(
+            "no refresh count up to %0d covers a read's wait, a refresh is too long for tREFI (%s)",
+            MAX_REFRESHES,
+            fields
+            ));
+    return MAX_REFRESHES;
+  endfunction
+
+  function automatic longint wait_bound(input mc_timing_t t, input longint age_limit);
+    return age_limit + 34 * quarter_up(row_cycle(t)) + start_cycles(t) +
+        longint'(bound_refreshes(t, age_limit)) * refresh_cycles(t) + LAST_TERM;
+  endfunction
+
+  function automatic longint read_wait_bound();
+    return wait_bound(timing_now, longint'(age_limit_now));
+  endfunction
+
   // WATCHDOG
   function automatic string port_report(input int port, input cml_mc_txn rd_out[$],
                                         input cml_mc_txn wr_out[$], input int unsigned queued_reads,
@@ -619,14 +744,6 @@ module cml_mc_tb
     return text;
   endfunction
 
-  function automatic longint read_wait_bound();
-    longint t_rc_cycles;
-    longint refresh_cycles;
-    t_rc_cycles = (longint'(timing_now.t_rc) + 3) / 4;
-    refresh_cycles = (longint'(timing_now.t_rfc) + longint'(timing_now.t_rp) + 3) / 4;
-    return longint'(age_limit_now) + 34 * t_rc_cycles + 2 * refresh_cycles + 64;
-  endfunction
-
   always @(posedge clk) begin
     longint progress;
     longint age;
@@ -646,6 +763,13 @@ module cml_mc_tb
                 ));
       end
       if (bound_on) begin
+        if (!bound_settings_ok(timing_now)) begin
+          tb_fail({
+                  "read wait bound on at settings outside its condition on tREFI (",
+                  bound_fields_text(timing_now),
+                  ")"
+                  });
+        end
         foreach (u_axi0.rd_out[i]) begin
           age = cycle_count - u_axi0.rd_out[i].t_addr;
           if (age > bound_cycles) begin

@@ -22,33 +22,52 @@
   task programmed_bound(output longint bound);
     logic [31:0] timing0;
     logic [31:0] timing1;
+    logic [31:0] timing2;
+    logic [31:0] timing4;
     logic [31:0] refresh;
     logic [31:0] limit;
-    longint t_rp;
-    longint t_rc;
-    longint t_rfc;
+    mc_timing_t read_back;
+    string read_text;
+    string written_text;
     apb_read(REG_TIMING0, timing0);
     apb_read(REG_TIMING1, timing1);
+    apb_read(REG_TIMING2, timing2);
+    apb_read(REG_TIMING4, timing4);
     apb_read(REG_REFRESH, refresh);
     apb_read(REG_AGE_LIMIT, limit);
-    t_rp  = longint'(timing0[31:24]);
-    t_rc  = longint'(timing1[15:8]);
-    t_rfc = longint'(refresh[25:16]);
-    bound = longint'(limit[11:0]) + 34 * ((t_rc + 3) / 4) + 2 * ((t_rfc + t_rp + 3) / 4) + 64;
-    if (limit[11:0] != 12'(age_limit) || timing1[15:8] != timing.t_rc ||
-        timing0[31:24] != timing.t_rp || refresh[25:16] != timing.t_rfc) begin
+    read_back = '0;
+    read_back.cwl = timing0[15:8];
+    read_back.t_rcd = timing0[23:16];
+    read_back.t_rp = timing0[31:24];
+    read_back.t_ras = timing1[7:0];
+    read_back.t_rc = timing1[15:8];
+    read_back.t_rrd_s = timing1[23:16];
+    read_back.t_rrd_l = timing1[31:24];
+    read_back.t_faw = timing2[7:0];
+    read_back.t_ccd_s = timing2[15:8];
+    read_back.t_ccd_l = timing2[23:16];
+    read_back.t_rtp = timing4[7:0];
+    read_back.t_wr = timing4[15:8];
+    read_back.t_refi = refresh[15:0];
+    read_back.t_rfc = refresh[25:16];
+    read_text = bound_fields_text(read_back);
+    written_text = bound_fields_text(timing);
+    if (limit[11:0] != 12'(age_limit) || read_back != bound_fields(timing)) begin
       tb_fail($sformatf(
-              "registers read back AGE_LIMIT %0d tRC %0d tRP %0d tRFC %0d, written %0d %0d %0d %0d",
+              "registers read back AGE_LIMIT %0d %s, written AGE_LIMIT %0d %s",
               limit[11:0],
-              t_rc,
-              t_rp,
-              t_rfc,
+              read_text,
               age_limit,
-              timing.t_rc,
-              timing.t_rp,
-              timing.t_rfc
+              written_text
               ));
     end
+    if (!bound_settings_ok(read_back)) begin
+      tb_fail(
+          $sformatf(
+          "read wait bound switched on at settings outside its condition on tREFI (%s)", read_text
+          ));
+    end
+    bound = wait_bound(read_back, longint'(limit[11:0]));
     if (bound != read_wait_bound()) begin
       tb_fail(
           $sformatf(
@@ -57,16 +76,22 @@
   endtask
 
   task start_bound(input string what);
+    string fields;
+    longint row;
+    int refreshes;
     programmed_bound(bound_cycles);
     bound_on = 1;
     worst_read_wait = 0;
+    fields = bound_fields_text(timing);
+    row = row_cycle(timing);
+    refreshes = bound_refreshes(timing, longint'(age_limit));
     tb_note($sformatf(
-            "%s: AGE_LIMIT %0d, tRC %0d, tRFC %0d, tRP %0d, read wait bound %0d cycles",
+            "%s: AGE_LIMIT %0d, %s, row cycle %0d, %0d refreshes, read wait bound %0d cycles",
             what,
             age_limit,
-            timing.t_rc,
-            timing.t_rfc,
-            timing.t_rp,
+            fields,
+            row,
+            refreshes,
             bound_cycles
             ));
   endtask
