@@ -906,7 +906,10 @@ no internal read-modify-write. We keep 32 nCK, which holds in every case.
 
 ``t_ras`` must be larger than ``t_rcd``, as it is in every speed bin. The scheduler does not
 guard against other settings, under which two requests to different rows of one bank can keep
-closing each other's row before its column command issues.
+closing each other's row before its column command issues. ``t_refi`` must be at least the
+limit that Performance gives under "Bound on a read's wait", which is set by ``t_rfc``, the row
+timings and write recovery and is 1,072 nCK at the reset values. Below it a refresh at the
+postponement limit can wait past the next one, so more than four can be owed.
 
 Rules
 ~~~~~
@@ -1392,6 +1395,7 @@ table.
      - RW
      - 512
      - Age in controller cycles at which a waiting read goes before row hits and ends a drain.
+       A read's age counts from the cycle after its AR handshake.
    * - ``SW_CMD``
      - [7:0]
      - ``op``
@@ -2139,20 +2143,55 @@ Targets
 Bound on a read's wait
 ~~~~~~~~~~~~~~~~~~~~~~
 
-While R accepts every beat, the DFI accepts every command and software issues no command, a
-read completes (its last R beat handshake) within this many cycles of its AR handshake:
+While R accepts every beat, the DFI accepts every command, the PHY returns each burst's valid
+phases back to back within the PHY latencies of the ranges above, and software issues no
+command, a read completes (its last R beat handshake) within B cycles of its AR handshake:
 
-``age_limit + 34 * ceil(t_rc / 4) + 2 * ceil((t_rfc + t_rp) / 4) + 64 + E``
+``B = age_limit + 34 * ceil(Y / 4) + S + n * F + L + E``
 
-E is the number of R beats of error bursts issued ahead of the read, at most 15 x 256, and
-zero on a port that sends only supported shapes. With the reset values and no error bursts the
-bound is 512 + 680 + 250 + 64 = 1,506 cycles. The terms come from these rules:
+with these terms, all in nCK inside the brackets:
 
+- Y = max(``t_rc``, ``t_ras`` + ``t_rp``, ``t_rcd`` + C + ``t_rtp`` + ``t_rp``, 12) +
+  max(``t_rrd_s``, ``t_rrd_l``, ``t_faw``) + 4, with C = max(``t_ccd_s``, ``t_ccd_l``), is one
+  row cycle of a bank: from an ACT, through the RD of one read and the precharge, to the next
+  ACT of the bank, with the RD and the next ACT each held back once by other banks' commands.
+- S = ceil(max(Y, CWL + 8 + ``t_wr`` + ``t_rp``) / 4) + 3 is the start of service: the command
+  that holds the read's bank when the read reaches its age limit.
+- F = ceil((``t_rfc`` + Y) / 4) + 1 is the cost of one refresh: the row cycle of an ACT whose
+  read the refresh overtakes, the precharge, REFab and ``t_rfc``.
+- n is the number of refreshes that can fall into the wait. Start at n = 2 and raise n by one
+  until n >= 2 + floor(4 x B / ``t_refi``) holds, with B computed with that n. The condition on
+  ``t_refi`` below makes 4 x F smaller than ``t_refi``, so this ends.
+- L = 226 cycles covers what comes after the command of the read, or of the merge read it is
+  served from.
+- E is the number of R beats of error bursts issued ahead of the read, at most 15 x 256, and
+  zero on a port that sends only supported shapes.
+
+The bound needs
+
+``t_refi >= 4 * (F + ceil(X / 4) + 2)``, with X = max(``t_rc``, ``t_ras`` + ``t_rp``,
+``t_rtp`` + ``t_rp``, CWL + 8 + ``t_wr`` + ``t_rp``, ``t_rfc``),
+
+so that a refresh at the postponement limit issues, and has its cost, before the next one falls
+due. With the reset values Y is 114 nCK, S is 32 cycles, F is 148 cycles and n is 3, and the
+bound is 512 + 986 + 32 + 444 + 226 = 2,200 cycles. The condition is then 1,072 nCK, about a
+third of the 3,120 nCK of ``t_refi`` above 85 C. The terms come from these rules:
+
+- ARREADY is low unless the read queue has a host entry free for the read in the next cycle.
+  The read enters the queue in the cycle after its AR handshake, and its age counts from there.
+  It is past its age limit from age_limit + 1 cycles after it enters the queue, and a drain
+  ends one cycle later.
 - A read that reaches the age limit ends a write drain and goes before row hits. No younger
   request gets a column command to its bank until it has been served. A read that waits for
   an earlier read of its ID holds back no column command until that read has issued.
-- Reads at the age limit are served oldest first. Each of the at most 31 older reads costs at
-  most one row cycle of one bank (``t_rc``), and the read itself one more.
+- When the read reaches the limit, its bank can still be held by a WR issued in that cycle
+  (CWL + 8 + ``t_wr`` + ``t_rp`` until its next ACT) or by an ACT of another row (one row cycle).
+  The term S covers that and the cycles until the drain ends.
+- Reads at the age limit are served oldest first. Each of the at most 31 older reads (29 host
+  reads, the kept entry and the scrub read) costs at most one row cycle Y of one bank, and the
+  read itself one more. Younger reads and the scrub read may use other banks meanwhile. Their
+  ACTs can hold back an older read's ACT by ``t_rrd_s``, ``t_rrd_l`` or ``t_faw`` and one cycle,
+  and their RDs its RD by ``t_ccd_s`` or ``t_ccd_l``, which Y includes.
 - A read served from a partial write waits for that entry's merge read. The write queue
   requests merge reads one at a time. Entries that a forwarded read waits for go first, ordered
   by the oldest such read of each, and the other entries follow, oldest first. While a
@@ -2167,10 +2206,25 @@ bound is 512 + 680 + 250 + 64 = 1,506 cycles. The terms come from these rules:
   read's own is the one that a different older forwarded read waits for, and a forwarded read
   needs no row cycle of its own. The requested merge read and the read's own therefore add at
   most two row cycles.
-- At most two refreshes (with the precharge before each) fall into that time, because a
-  refresh owed at the postponement limit goes first.
-- The term 64 covers the command, the read latency, the PHY read latency, decoding and the
-  two R beats.
+- While a read waits in the queue, every REFab after the first that falls into its wait
+  (the first may have issued before the AR handshake) issues at the postponement limit. The
+  refresh clock adds one owed refresh every ``t_refi``, and under the condition on ``t_refi``
+  a refresh at the limit issues before the next tick, so no more than four are owed and at most
+  2 + floor(4 x B / ``t_refi``) refreshes fall into the wait.
+- The term L holds these parts, at the largest PHY latencies of the ranges (``t_rddata_en``
+  48 nCK and a PHY read latency of 64 nCK):
+
+  - 33 cycles from the scheduler's command to the last decoded beat of the read or of its
+    merge read.
+  - 13 cycles for a merge read's landing and its line write behind at most three other line
+    writes, until the entry's data is ready to copy. A forwarded read past its age limit is
+    picked in that cycle.
+  - 86 cycles for the return buffer ahead of the read: at most sixteen lines, each served by
+    a copy of at most five cycles of the write data port or by DRAM data already on its way,
+    and six cycles from the read's own copy to its last R beat.
+  - 94 cycles in which a DRAM beat or an R beat holds the half of the return buffer that a
+    copy needs: two R beats of each of the sixteen lines ahead, and two DRAM beats of each of
+    at most 31 lines written in that time.
 
 With refresh management, PRAC or updates enabled, each event below that starts during the wait
 adds its term to the bound, with W, T and G as in Update grant:

@@ -337,12 +337,12 @@ Queues, scheduling and DRAM rules
    * - ``long_timing_random``
      - As ``age_random`` at the reset ``AGE_LIMIT``, with tRCD 37, tRAS 101, tRC 156, tRP 55,
        tFAW 128, tRFC 835, CL 58 and CWL 56, and the PHY latencies at their reset values (a
-       bound of 2,348 cycles).
+       bound of 4,389 cycles).
    * - ``age_ar_hold``
      - ``AGE_LIMIT`` 2,048, and 1,024 with ``+age_limit`` (seed 2). Port 0 sends 48 full-line
        writes to 48 rows of bank 0 and then keeps 16 more writes to further rows of that bank
        outstanding, so that row conflicts keep a drain going. 200 cycles later it sends 30 reads
-       of 30 rows of bank 12 and then read R of another row of bank 12, which is taken on AR
+       of 30 rows of bank 12 and then read R of another row of bank 12, which is offered on AR
        while the read queue is full. Every read, R included, must finish within the bound
        computed from the registers as they read back.
 
@@ -617,7 +617,7 @@ longest read wait against the bound, and the directed ones also print the wait o
        of further rows of that bank (IDs 0x40 to 0x53), read R of ID 0x10 of the last write's
        line and 47 reads of the other written lines in write order (IDs 0x80 to 0xAE), with R
        and B always ready. With ``+long_rows`` (seed 2) the timing has tRCD 40, tRP 60, tRAS 190
-       and tRC 250 and the 20 reads are left out (a bound of 2,488 cycles). The test fails as
+       and tRC 250 and the 20 reads are left out (a bound of 3,529 cycles). The test fails as
        not reached unless R's line takes no WR before R's AR, at reset timing none of the 48
        lines does, and no line whose entry was queued at R's AR takes a WR before the AR of its
        own read. A read whose line took no WR before its AR must leave the merge read as the
@@ -658,11 +658,11 @@ longest read wait against the bound, and the directed ones also print the wait o
        high 16 and low 8 for seed 2. The test fails as not reached unless some of those writes
        still wait at R's AR.
    * - ``merge_break_both_ports``
-     - tRCD 40, tRP 60, tRAS 190 and tRC 250 (a bound of 2,488 cycles). On both ports at once:
+     - tRCD 40, tRP 60, tRAS 190 and tRC 250 (a bound of 3,529 cycles). On both ports at once:
        20 row conflicts and the held merge read in bank 22, 47 partial writes to bank 9, R of the
        youngest entry and reads of the 46 older ones.
    * - ``merge_break_refresh``
-     - tRCD 40, tRP 60, tRAS 190, tRC 250, tREFI 1,560 nCK and tRFC 256 nCK (a bound of 2,380
+     - tRCD 40, tRP 60, tRAS 190, tRC 250, tREFI 1,560 nCK and tRFC 256 nCK (a bound of 4,546
        cycles). Row hits in bank 22 until 6 x tREFI keep refreshes postponed. Then 39 partial
        writes to bank 9, 29 row conflicts in bank 9, R of the 39th entry and reads of the 24
        oldest. The test fails as not reached unless at least three refreshes are owed at R's
@@ -725,8 +725,10 @@ Each test prints a ``FIGURE`` line and fails when it misses its target.
        from AR handshake to last R beat, with every read checked against the bound.
      - the specification's bound
 
-The bound on a read's wait is ``age_limit + 34 * ceil(t_rc / 4) + 2 * ceil((t_rfc + t_rp) /
-4) + 64`` cycles, 1,506 with the reset values. These tests send no error bursts and no software
+The bound on a read's wait is the specification's (Performance, "Bound on a read's wait"),
+2,200 cycles with the reset values. The testbench computes it in one place from the timing
+fields, ``AGE_LIMIT`` and the refresh count of the specification, and fails a test that switches
+it on at a ``t_refi`` below the specification's condition. These tests send no error bursts and no software
 commands while they measure, so the specification's term for error bursts is zero.
 
 Random traffic
