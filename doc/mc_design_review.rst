@@ -27,8 +27,13 @@ Its fix was given to a reviewer with no part in it, who found no fault in the ne
 same reviewer found MC39 and MC41 with probes, and the fault of MC38 by reasoning, which an
 adversarial top-level test written from the specification then showed. Another such test
 found MC40. The fix of MC38 was given to a second reviewer with no part in it, who found no
-fault that could be shown. MC39 to MC41 are not fixed in this release and stand in the known
-issues.
+fault that could be shown.
+
+MC39 was then fixed in the host. MC40 and MC41 were faults of the specification's bound on a
+read's wait, which was rewritten. While it was rewritten, analyses of the RTL found MC42 with
+probes and the row-timing part of MC43 by reasoning, and a reviewer with no part in the new
+text found the parts of MC43 on other banks' commands and the start of service. MC42 is not
+fixed in this release and stands in the known issues.
 
 The last column names the test that checks the row, as named in the test list and described in
 the controller's test plan. A row is closed only when its test passes. Rows whose feature is
@@ -350,29 +355,61 @@ not built in this release say so in the last column.
        reads of bank 12 and then a read R of another row of bank 12. The host takes R on AR
        while the 30 host entries are full, and R's age counts only from its push, once the
        first of the 30 has issued. R must reach the age limit a second time, and its wait
-       passes the bound of 3,042 cycles (2,018 at AGE_LIMIT 1,024), where the watchdog stops
-       the test.
+       passes the bound of that time, 3,042 cycles (2,018 at AGE_LIMIT 1,024), where the
+       watchdog stops the test.
      - medium
-     - None in this release. The fix would count a read's age from its AR handshake, or keep
-       ARREADY low while the read queue has no free host entry.
-     - ``age_ar_hold`` (seeds 1 and 2), which fails
+     - ARREADY is low unless the read queue has a host entry free for the read in the next
+       cycle: one with the AR register empty, two with its read being pushed. Every read
+       enters the queue in the cycle after its AR handshake, and its age counts from there.
+     - ``age_ar_hold`` (seeds 1 and 2), unit ``cml_mc_host_tb`` (``test_ar_space``), unit
+       ``cml_mc_rdq_tb`` (``check_host_space``)
    * - MC40
      - With tRC 250, tREFI 1,560 nCK and tRFC 256 nCK at AGE_LIMIT 16, row hits keep three
        refreshes postponed when a read served from a partial write starts its wait. One
        refresh is then due every tREFI, and six fall into a wait of about 2,400 cycles, while
-       the bound allows two. R's wait passes the bound of 2,380 cycles, where the watchdog stops
-       the test.
+       the bound of that time allowed two. R's wait passes that bound, 2,380 cycles, where the
+       watchdog stops the test. A refresh can also cost more than tRFC + tRP: an ACT issued
+       just before the refresh is due loses its row, and the REFab waits its row cycle (126
+       cycles against 79 in a probe at tREFI 1,512 nCK).
      - low
-     - None in this release. The refresh term of the bound would have to grow with the wait,
-       or the specification would have to limit tREFI against the row-cycle term.
-     - ``merge_break_refresh``, which fails
+     - Specification: the bound counts n refreshes, the smallest n from 2 up with n >= 2 +
+       floor(4 x B / t_refi), each at ceil((t_rfc + Y) / 4) + 1 cycles, and t_refi must be at
+       least 4 x (F + ceil(X / 4) + 2) nCK. The design is unchanged.
+     - ``merge_break_refresh`` measures R's wait against the bound
    * - MC41
      - Behind a read R served from a partial write, 30 reads of whole lines in the write queue
        are sent, so that their copies fill the copy path when R's merge read lands. R's last
        beat comes 65 to 68 cycles after its merge RD, beyond the 64 cycles of the bound's last
-       term, and a longer PHY read latency adds to that. The whole bound still held, with the
-       slack of the row-cycle terms.
+       term, and a longer PHY read latency adds to that (83 and 84 cycles at a t_rddata_en of
+       48 nCK and a PHY read latency of 64 nCK, in a probe).
      - low
-     - None in this release. The last term does not count the landing, the line write and
-       the copies ahead of R's.
+     - Specification: the last term is 226 cycles, made of the read latency at the largest PHY
+       latencies, the landing and line write of the merge read, sixteen return-buffer lines
+       ahead at five cycles a copy, and the cycles in which DRAM or R beats hold a buffer half
+       that a copy needs. The design is unchanged.
      - ``merge_gap_tail`` (seeds 1 to 3) measures the time and passes on the bound
+   * - MC42
+     - A forwarded read issues in a cycle in which its entry's data is ready, and its copy
+       asks for the write data port one cycle later. A host write to the line is taken in the
+       first cycle in which the data is ready, and merges, so the data is not ready again
+       until its line write is done. If every ready cycle also carries a write data read for a
+       WR, the copy never gets the port. A probe on a copy of the write queue, with a stand-in
+       scheduler that issued one new entry as a WR every four cycles, held a copy for 20,000
+       cycles. In the whole controller a probe held a copy for 38 cycles, until the WRs ran
+       out.
+     - medium
+     - None in this release. A copy that asks for the port could hold back host writes to its
+       entry, or go ahead of write data reads.
+     - None; found by probes outside the test list
+   * - MC43
+     - The bound on a read's wait charged one tRC for each read ahead and nothing for the
+       start of service. When a read reaches its age limit, a WR issued in that cycle holds its
+       bank for CWL + 8 + tWR + tRP, and an ACT of another row for a row cycle. Younger reads
+       may use other banks while older reads wait, and their ACTs and RDs can hold back an
+       older read's ACT by tRRD or tFAW and its RD by tCCD in every row cycle. The bound also
+       assumed tRCD + tRTP + tRP and tRAS + tRP at most tRC.
+     - low
+     - Specification: the row cycle Y is max(t_rc, t_ras + t_rp, t_rcd + C + t_rtp + t_rp, 12)
+       + max(t_rrd_s, t_rrd_l, t_faw) + 4, and a term S covers the start of service. The
+       design is unchanged.
+     - None; found by reasoning and not shown by a test
