@@ -549,7 +549,7 @@ module cml_mc_tb
   // READ WAIT BOUND
   // Tests with the bound on send no error bursts, so its error burst term is zero here.
   localparam longint LAST_TERM = 226;  // from the command to the last R beat
-  localparam int MAX_REFRESHES = 64;
+  localparam int MAX_REFRESHES = 1024;
 
   function automatic longint quarter_up(input longint clocks);
     return (clocks + 3) / 4;
@@ -642,8 +642,8 @@ module cml_mc_tb
     return longint'(t.t_refi) >= 4 * (refresh_cycles(t) + quarter_up(busy) + 2);
   endfunction
 
-  // Refreshes counted in the bound. The test n >= 2 + floor(4 B / tREFI) is written as
-  // 4 B < (n - 1) tREFI to avoid the divide, which also ends the search when tREFI is zero.
+  // Refreshes counted in the bound. n >= 2 + floor(4 B / tREFI) is tested as
+  // 4 B < (n - 1) tREFI, which never holds at tREFI zero.
   function automatic int bound_refreshes(input mc_timing_t t, input longint age_limit);
     longint fixed;
     longint bound;
