@@ -342,7 +342,7 @@ not built in this release say so in the last column.
        other 27 entries and with two refreshes in its wait. After each merge read's RD the kept
        entry is empty, and a younger read ACTs another row of the next merge read's bank, which
        then pays PRE at that ACT plus tRAS and its own ACT at plus tRC. R completes 2,492 cycles
-       after its AR handshake against a bound of 2,488.
+       after its AR handshake against the bound of that time, 2,488.
      - medium
      - The write queue sends the bank of its next merge read, registered: the request
        register's entry, or else the entry its order picks. While a forwarded read past the age
@@ -372,9 +372,10 @@ not built in this release say so in the last column.
        just before the refresh is due loses its row, and the REFab waits its row cycle (126
        cycles against 79 in a probe at tREFI 1,512 nCK).
      - low
-     - Specification: the bound counts n refreshes, the smallest n from 2 up with n >= 2 +
-       floor(4 x B / t_refi), each at ceil((t_rfc + Y) / 4) + 1 cycles, and t_refi must be at
-       least 4 x (F + ceil(X / 4) + 2) nCK. The design is unchanged.
+     - Specification (Performance, "Bound on a read's wait", whose terms Y, F and Q these
+       are): the bound counts n refreshes, the smallest n from 2 up with n >= 2 + floor(4 x B
+       / t_refi), each at F = ceil((t_rfc + Y) / 4) + 1 cycles, and t_refi must be at least
+       4 x (F + ceil(Q / 4) + 2) nCK. The design is unchanged.
      - ``merge_break_refresh`` measures R's wait against the bound
    * - MC41
      - Behind a read R served from a partial write, 30 reads of whole lines in the write queue
@@ -409,7 +410,8 @@ not built in this release say so in the last column.
        older read's ACT by tRRD or tFAW and its RD by tCCD in every row cycle. The bound also
        assumed tRCD + tRTP + tRP and tRAS + tRP at most tRC.
      - low
-     - Specification: the row cycle Y is max(t_rc, t_ras + t_rp, t_rcd + C + t_rtp + t_rp, 12)
-       + max(t_rrd_s, t_rrd_l, t_faw) + 4, and a term S covers the start of service. The
-       design is unchanged.
+     - Specification (Performance, "Bound on a read's wait"): the row cycle Y is max(t_rc,
+       t_ras + t_rp, t_rcd + C + t_rtp + t_rp, 12) + max(t_rrd_s, t_rrd_l, t_faw) + 4 with C =
+       max(t_ccd_s, t_ccd_l), and a term S covers the start of service. The design is
+       unchanged.
      - None; found by reasoning and not shown by a test

@@ -242,6 +242,8 @@ Ordering
   whose AR handshake comes after the B handshake of a write to the same line returns that
   write's data. A read and a write to one line that are both outstanding may meet in either
   order, and the read then returns the line either wholly before or wholly after the write.
+- A read enters the read queue in the cycle after its AR handshake. ARREADY is low while the
+  read queue of the port's subchannel could not take the read in that cycle.
 - The write queue look-up of a read, when the read enters the read queue, is its point of order
   against writes. It sees every write accepted before it. A read served from an entry returns
   the entry as it is when it is copied, which can include writes accepted after the read's AR.
@@ -906,10 +908,10 @@ no internal read-modify-write. We keep 32 nCK, which holds in every case.
 
 ``t_ras`` must be larger than ``t_rcd``, as it is in every speed bin. The scheduler does not
 guard against other settings, under which two requests to different rows of one bank can keep
-closing each other's row before its column command issues. ``t_refi`` must be at least the
-limit that Performance gives under "Bound on a read's wait", which is set by ``t_rfc``, the row
-timings and write recovery and is 1,072 nCK at the reset values. Below it a refresh at the
-postponement limit can wait past the next one, so more than four can be owed.
+closing each other's row before its column command issues. ``t_refi`` must be at least
+4 x (F + ceil(Q / 4) + 2) nCK, with F and Q as in Performance, "Bound on a read's wait" (1,072
+nCK at the reset values). At or above it, a refresh at the postponement limit issues, and its
+cost ends, before the next one falls due, so no more than four are owed.
 
 Rules
 ~~~~~
@@ -988,8 +990,9 @@ first cycle in which normal mode and ``refresh_enable`` are both set, and then r
 ``refresh_enable`` is set and DFI init is complete, also after normal mode is left. If DFI
 init is lost or ``DFI_CTRL.dfi_reset_n`` is cleared, it stops until normal mode starts again,
 because the DRAM must then be initialized again. For each refresh the controller closes the
-open banks with PREab and issues REFab, and no other command reaches the subchannel for ``t_rfc``. It may postpone up to four
-owed refreshes while reads wait, and catches up on them when no read waits. It never owes more
+open banks with PREab and issues REFab, and no other command reaches the subchannel for
+``t_rfc``. It may postpone up to four owed refreshes while reads wait, and catches up on them
+when no read waits. With ``t_refi`` at or above its limit in DRAM timing, it never owes more
 than four. A software REFab counts as a refresh. The testbench's refresh check starts in the
 first cycle in which ``STATUS`` shows normal mode.
 
@@ -1395,7 +1398,7 @@ table.
      - RW
      - 512
      - Age in controller cycles at which a waiting read goes before row hits and ends a drain.
-       A read's age counts from the cycle after its AR handshake.
+       A read is at its limit from cycle AGE_LIMIT + 2 after its AR handshake.
    * - ``SW_CMD``
      - [7:0]
      - ``op``
@@ -2147,51 +2150,57 @@ While R accepts every beat, the DFI accepts every command, the PHY returns each 
 phases back to back within the PHY latencies of the ranges above, and software issues no
 command, a read completes (its last R beat handshake) within B cycles of its AR handshake:
 
-``B = age_limit + 34 * ceil(Y / 4) + S + n * F + L + E``
+``B = AGE_LIMIT + 34 x ceil(Y / 4) + S + n x F + L + E``
 
-with these terms, all in nCK inside the brackets:
+Y, C and Q and the timing fields are in DRAM clocks (nCK). B, S, F, L and E are in controller
+cycles, ceil(... / 4) turns DRAM clocks into cycles, and 4 x B is B in DRAM clocks. The
+terms are these:
 
+- C = max(``t_ccd_s``, ``t_ccd_l``).
 - Y = max(``t_rc``, ``t_ras`` + ``t_rp``, ``t_rcd`` + C + ``t_rtp`` + ``t_rp``, 12) +
-  max(``t_rrd_s``, ``t_rrd_l``, ``t_faw``) + 4, with C = max(``t_ccd_s``, ``t_ccd_l``), is one
-  row cycle of a bank: from an ACT, through the RD of one read and the precharge, to the next
-  ACT of the bank, with the RD and the next ACT each held back once by other banks' commands.
-- S = ceil(max(Y, CWL + 8 + ``t_wr`` + ``t_rp``) / 4) + 3 is the start of service: the command
-  that holds the read's bank when the read reaches its age limit.
-- F = ceil((``t_rfc`` + Y) / 4) + 1 is the cost of one refresh: the row cycle of an ACT whose
-  read the refresh overtakes, the precharge, REFab and ``t_rfc``.
+  max(``t_rrd_s``, ``t_rrd_l``, ``t_faw``) + 4 is one row cycle of a bank. It runs from an
+  ACT, through the RD of one read and the precharge, to the next ACT of the bank, with the RD
+  and the next ACT each held back once by commands to other banks. The 12 is the three cycles
+  that an ACT, a RD and a PRE of one bank take at one command a cycle.
+- S = ceil(max(Y, ``cwl`` + 8 + ``t_wr`` + ``t_rp``) / 4) + 3 is the start of service. It
+  covers the command that holds the read's bank when the read reaches its age limit.
+- F = ceil((``t_rfc`` + Y) / 4) + 1 is the cost of one refresh. It covers the row cycle of an
+  ACT whose read the refresh overtakes, the precharge, REFab and ``t_rfc``.
 - n is the number of refreshes that can fall into the wait. Start at n = 2 and raise n by one
   until n >= 2 + floor(4 x B / ``t_refi``) holds, with B computed with that n. The condition on
   ``t_refi`` below makes 4 x F smaller than ``t_refi``, so this ends.
-- L = 226 cycles covers what comes after the command of the read, or of the merge read it is
-  served from.
+- L = 226 covers what comes after the command of the read, or of the merge read it is served
+  from.
 - E is the number of R beats of error bursts issued ahead of the read, at most 15 x 256, and
   zero on a port that sends only supported shapes.
 
 The bound needs
 
-``t_refi >= 4 * (F + ceil(X / 4) + 2)``, with X = max(``t_rc``, ``t_ras`` + ``t_rp``,
-``t_rtp`` + ``t_rp``, CWL + 8 + ``t_wr`` + ``t_rp``, ``t_rfc``),
+``t_refi >= 4 x (F + ceil(Q / 4) + 2)``, with Q = max(``t_rc``, ``t_ras`` + ``t_rp``,
+``t_rtp`` + ``t_rp``, ``cwl`` + 8 + ``t_wr`` + ``t_rp``, ``t_rfc``),
 
-so that a refresh at the postponement limit issues, and has its cost, before the next one falls
-due. With the reset values Y is 114 nCK, S is 32 cycles, F is 148 cycles and n is 3, and the
-bound is 512 + 986 + 32 + 444 + 226 = 2,200 cycles. The condition is then 1,072 nCK, about a
-third of the 3,120 nCK of ``t_refi`` above 85 C. The terms come from these rules:
+so that a refresh at the postponement limit issues, and its cost ends, before the next one
+falls due. With the reset values Y is 114 nCK, S is 32 cycles, F is 148 cycles and n is 3, and
+the bound is 512 + 986 + 32 + 444 + 226 = 2,200 cycles. The condition then asks for ``t_refi``
+of at least 1,072 nCK, about a third of the 3,120 nCK of ``t_refi`` above 85 C.
 
-- ARREADY is low unless the read queue has a host entry free for the read in the next cycle.
-  The read enters the queue in the cycle after its AR handshake, and its age counts from there.
-  It is past its age limit from age_limit + 1 cycles after it enters the queue, and a drain
-  ends one cycle later.
-- A read that reaches the age limit ends a write drain and goes before row hits. No younger
-  request gets a column command to its bank until it has been served. A read that waits for
-  an earlier read of its ID holds back no column command until that read has issued.
-- When the read reaches the limit, its bank can still be held by a WR issued in that cycle
-  (CWL + 8 + ``t_wr`` + ``t_rp`` until its next ACT) or by an ACT of another row (one row cycle).
-  The term S covers that and the cycles until the drain ends.
-- Reads at the age limit are served oldest first. Each of the at most 31 older reads (29 host
-  reads, the kept entry and the scrub read) costs at most one row cycle Y of one bank, and the
-  read itself one more. Younger reads and the scrub read may use other banks meanwhile. Their
-  ACTs can hold back an older read's ACT by ``t_rrd_s``, ``t_rrd_l`` or ``t_faw`` and one cycle,
-  and their RDs its RD by ``t_ccd_s`` or ``t_ccd_l``, which Y includes.
+The read queue of a subchannel holds 30 host reads, the merge read of the write queue (the
+kept entry) and the scrub read. The terms come from these rules:
+
+- A read enters the read queue in the cycle after its AR handshake (see Ordering), and its age
+  counts from there. It is at its age limit from cycle AGE_LIMIT + 2 after its AR handshake,
+  and a drain ends in the next cycle.
+- A read at the age limit ends a write drain and goes before row hits. No younger request gets
+  a column command to its bank until it has been served. A read that waits for an earlier read
+  of its ID holds back no column command until that read has issued.
+- When the read reaches the age limit, its bank can still be held by a WR issued in the cycle
+  before the drain ends (``cwl`` + 8 + ``t_wr`` + ``t_rp`` until its next ACT) or by an ACT of
+  another row (one row cycle). The term S covers that and the cycles until the drain ends.
+- Reads at the age limit are served oldest first. At most 31 reads can go ahead of the read
+  (29 host reads, the kept entry and the scrub read), and each costs at most one row cycle Y
+  of one bank. Younger reads and the scrub read may use other banks meanwhile. Their ACTs can
+  hold back an older read's ACT by ``t_rrd_s``, ``t_rrd_l`` or ``t_faw`` and one cycle, and
+  their RDs its RD by ``t_ccd_s`` or ``t_ccd_l``, which Y includes.
 - A read served from a partial write waits for that entry's merge read. The write queue
   requests merge reads one at a time. Entries that a forwarded read waits for go first, ordered
   by the oldest such read of each, and the other entries follow, oldest first. While a
@@ -2201,11 +2210,12 @@ third of the 3,120 nCK of ``t_refi`` above 85 C. The terms come from these rules
   merge read. That is the merge read requested from the write queue and not yet in the kept
   entry, or else the one the write queue will request next.
 - At the end of the cycle in which the read enters the read queue, at most two merge reads are
-  committed ahead of its own: one in the kept entry, which counts as one of the 31 older reads,
+  committed ahead of its own: one in the kept entry, which counts as one of the 31 reads ahead,
   and one requested from the write queue. Each merge read requested later and ahead of the
   read's own is the one that a different older forwarded read waits for, and a forwarded read
   needs no row cycle of its own. The requested merge read and the read's own therefore add at
-  most two row cycles.
+  most two row cycles. The 34 row cycles are the 31 reads ahead, the read itself, and these
+  two.
 - While a read waits in the queue, every REFab after the first that falls into its wait
   (the first may have issued before the AR handshake) issues at the postponement limit. The
   refresh clock adds one owed refresh every ``t_refi``, and under the condition on ``t_refi``
@@ -2217,14 +2227,14 @@ third of the 3,120 nCK of ``t_refi`` above 85 C. The terms come from these rules
   - 33 cycles from the scheduler's command to the last decoded beat of the read or of its
     merge read.
   - 13 cycles for a merge read's landing and its line write behind at most three other line
-    writes, until the entry's data is ready to copy. A forwarded read past its age limit is
+    writes, until the entry's data is ready to copy. A forwarded read at its age limit is
     picked in that cycle.
-  - 86 cycles for the return buffer ahead of the read: at most sixteen lines, each served by
-    a copy of at most five cycles of the write data port or by DRAM data already on its way,
-    and six cycles from the read's own copy to its last R beat.
+  - 86 cycles for the return buffer ahead of the read. At most sixteen lines are ahead of it,
+    each served by a copy of at most five cycles of the write data port or by DRAM data
+    already on its way, and the read's own copy takes six cycles to its last R beat.
   - 94 cycles in which a DRAM beat or an R beat holds the half of the return buffer that a
-    copy needs: two R beats of each of the sixteen lines ahead, and two DRAM beats of each of
-    at most 31 lines written in that time.
+    copy needs. These are the two R beats of each of the sixteen lines ahead and the two DRAM
+    beats of each of at most 31 lines written in that time.
 
 With refresh management, PRAC or updates enabled, each event below that starts during the wait
 adds its term to the bound, with W, T and G as in Update grant:

@@ -727,9 +727,11 @@ Each test prints a ``FIGURE`` line and fails when it misses its target.
 
 The bound on a read's wait is the specification's (Performance, "Bound on a read's wait"),
 2,200 cycles with the reset values. The testbench computes it in one place from the timing
-fields, ``AGE_LIMIT`` and the refresh count of the specification, and fails a test that switches
-it on at a ``t_refi`` below the specification's condition. These tests send no error bursts and no software
-commands while they measure, so the specification's term for error bursts is zero.
+fields, ``AGE_LIMIT`` and the refresh count of the specification, and fails a test that
+switches it on at a ``t_refi`` below the specification's condition. These tests send no error
+bursts and no software commands while they measure, so the specification's term for error
+bursts is zero. The watchdog checks each read against the bound until its first R beat, and
+the test's figure checks it to the last beat when the test ends.
 
 Random traffic
 ~~~~~~~~~~~~~~
