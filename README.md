@@ -518,21 +518,21 @@ Measured results, from `make test` on the final RTL (PHY read latency 16 nCK unl
 | idle read, last read data phase on DFI to first R beat | at most 3 cycles | 2 cycles | `idle_read_latency` |
 | R busy, one port, row-hit streaming reads | at least 85% | 92.76% | `stream_read_busy` |
 | R busy, row-hit streaming at the largest PHY read latency (64 nCK) | at least 85% | 85.94% | `mc5_stream_max_phy_latency` |
-| R busy, random 64-byte reads over 32 banks | at least 70% | 91.59% | `random_read_busy` |
-| DRAM data bus busy, random 2:1 read/write mix on both ports | at least 60% | 78.50% and 77.77% | `mixed_bus_busy` |
-| longest read wait during drains | the specification's bound, 1,506 cycles | 691 cycles | `drain_read_wait` |
+| R busy, random 64-byte reads over 32 banks | at least 70% | 90.34% | `random_read_busy` |
+| DRAM data bus busy, random 2:1 read/write mix on both ports | at least 60% | 77.90% and 77.50% | `mixed_bus_busy` |
+| longest read wait during drains | the specification's bound, 2,200 cycles | 655 cycles | `drain_read_wait` |
 | longest read wait under a continuous write stream | the specification's bound | 592 cycles | `mc3_write_stream_read_bound` |
 | longest read wait during a partial write under heavy scrub | the specification's bound | 183 cycles | `mc10_scrub_rmw` |
-| longest read wait, random reads and writes at AGE_LIMIT 16, 32 and 128 | the specification's bound, 1,010, 1,026 and 1,122 cycles | 330, 337 and 386 cycles | `age_random` |
-| longest read wait, random reads and writes with long row timings (tRCD 37, tRAS 101, tRC 156, tRFC 835 nCK) | the specification's bound, 2,348 cycles | 1,040 cycles | `long_timing_random` |
-| wait of a forwarded read past its age limit whose merge read shares its bank with a later read of its ID | the specification's bound, 1,026 cycles at AGE_LIMIT 32 | 173 cycles | `age_forward_merge` |
-| longest read wait with a read served from the third of three partial writes to a bank under a row-hit stream | the specification's bound, 1,506 cycles at AGE_LIMIT 512 and 2,018 at 1,024 | 607 and 1,104 cycles | `forward_merge_behind_hits` |
-| longest read wait, partial writes read back after their B and back-to-back partial writes and reads | the specification's bound, 1,506 cycles | 151 cycles | `partial_writes` |
-| wait of a read served from the youngest of 48 partial writes in one bank, with reads of the 47 older entries after it (AGE_LIMIT 16) | the specification's bound, 1,010 cycles, and 2,488 with tRCD 40, tRP 60, tRAS 190 and tRC 250 | 467 and 174 cycles (longest read 629 and 1,962) | `merge_order_bound` |
-| longest read wait, random partial writes and forwarded reads in random, young-first and old-first order | the specification's bound at AGE_LIMIT 16, 32 and 512, and with long rows at 16 and 32 | 746, 721 and 1,046 cycles, 2,024 and 1,953 with long rows (bounds 1,010, 1,026, 1,506, 2,488 and 2,504) | `merge_random` |
-| longest read wait, adversarial cases of reads served from partial writes (chains, second readers, same-ID chains, full-queue drains, both ports) | the specification's bound | 648 of 1,010 (2,417 of 5,089 at AGE_LIMIT 4,095), 611, 629, 629 and 1,881 of 2,488 cycles | `merge_break_*` except `merge_break_refresh` |
-| wait of a read served from a partial write behind 27 merge reads, each with a younger read of its bank sent into the gap before it | the specification's bound, 1,010 cycles, and 2,488 with long rows | at most 570 and 1,244 cycles, 28.5 cycles from merge RD to merge RD on average with long rows | `merge_gap_banks` |
-| merge RD to last R beat of a read served from a partial write, with the copy path full | none stated (the bound's last term is 64) | 65 to 68 cycles; the whole wait 681 of 1,010 and 2,014 of 2,488 cycles | `merge_gap_tail` |
+| longest read wait, random reads and writes at AGE_LIMIT 16, 32 and 128 | the specification's bound, 1,556, 1,720 and 1,816 cycles | 284, 335 and 381 cycles | `age_random` |
+| longest read wait, random reads and writes with long row timings (tRCD 37, tRP 55, tRAS 101, tRC 156, tFAW 128, tRFC 835, CL 58, CWL 56 nCK) | the specification's bound, 4,389 cycles | 902 cycles | `long_timing_random` |
+| wait of a forwarded read past its age limit whose merge read shares its bank with a later read of its ID | the specification's bound, 1,720 cycles at AGE_LIMIT 32 | 173 cycles | `age_forward_merge` |
+| longest read wait with a read served from the third of three partial writes to a bank under a row-hit stream | the specification's bound, 2,200 cycles at AGE_LIMIT 512 and 2,712 at 1,024 | 605 and 1,102 cycles | `forward_merge_behind_hits` |
+| longest read wait, partial writes read back after their B and back-to-back partial writes and reads | the specification's bound, 2,200 cycles | 216 cycles | `partial_writes` |
+| wait of a read served from the youngest of 48 partial writes in one bank, with reads of the 47 older entries after it (AGE_LIMIT 16) | the specification's bound, 1,556 cycles, and 3,529 with tRCD 40, tRP 60, tRAS 190 and tRC 250 | 467 and 174 cycles (longest read 609 and 1,899) | `merge_order_bound` |
+| longest read wait, random partial writes and forwarded reads in random, young-first and old-first order | the specification's bound at AGE_LIMIT 16, 32 and 512, and with long rows at 16 and 32 | 688, 707 and 1,003 cycles, 2,024 and 1,946 with long rows (bounds 1,556, 1,720, 2,200, 3,529 and 3,545) | `merge_random` |
+| longest read wait, adversarial cases of reads served from partial writes (chains, second readers, same-ID chains, full-queue drains, both ports, refreshes at the postponement limit with tREFI 1,560 nCK) | the specification's bound | 629 of 1,556 (2,417 of 6,079 at AGE_LIMIT 4,095), 591, 609, 609, 1,848 of 3,529 and 2,396 of 4,546 cycles (6 REFab in the last wait) | `merge_break_*` |
+| wait of a read served from a partial write behind 27 merge reads, each with a younger read of its bank sent into the gap before it | the specification's bound, 1,556 cycles, and 3,529 with long rows | at most 540 and 1,220 cycles, 28.5 cycles from merge RD to merge RD on average with long rows | `merge_gap_banks` |
+| merge RD to last R beat of a read served from a partial write, with the copy path full | within the bound's last term, 226 cycles | 65 to 68 cycles; the whole wait 661 of 1,556 and 1,952 of 3,529 cycles | `merge_gap_tail` |
 | refreshes owed at most, also across PHY updates at the limit | 4 | 4 | `refresh_postpone`, `mc9_update_limits` |
 | PHY update, request to acknowledge | the specification's bound, 261 cycles (380 with PRAC) | 22 cycles (147 with PRAC, at the refresh limit) | `dfi_updates`, `mc9_update_limits` |
 | RAA of the hammered bank | at most RAAMMT (40 in the test) | 40 | `rfm_hammer` |
@@ -620,22 +620,21 @@ None of the rows is a hang.
 | memory controller: software rules not guarded | The controller does not guard against software clearing `dfi_reset_n` or `init_start` in normal mode, writing a map mask while a request is outstanding, setting `DRAIN.high` above 48 or below `DRAIN.low`, issuing a REFab while four refreshes are already pulled in, or setting `t_ras` no larger than `t_rcd`. The specification forbids each. |
 | memory controller: command encoding and timing sources | The command encoding table and the DDR5-3200 figures of the timing table were written from a reading of the DDR5 standard (JESD79-5) that the search tools here could not confirm against the standard's own tables. tCCD_L_WR is the cautious 32 nCK, and tRTW is derived. |
 | memory controller: subchannel model | RD and WR carry no row, so an access to a wrong row shows up only as wrong data in the reference model. Stored data survives a controller reset in the model. A fault takes effect at the RD command, so a fault injected between a RD and its data is not seen. The PRAC alert is simplified: it goes low the cycle after the ACT that reaches the row threshold, the back-off's RFMs reset every row at or above it, and the alert's minimum pulse width and alert-to-alert delay are not modelled. The model fails a back-off whose last RFMab comes after the alert's cycle plus `abo_window`, while the specification allows that deadline to move by a running all-bank hold and by update-window cycles; no test has met that case. The model file is one module of about 1,400 lines, past the 600-line guide. |
-| memory controller: top-level testbench | The bank clear check allows a window of 16 cycles around each WR, and the drain test allows 38 to 44 entries at a drain's start and 5 to 10 at its end. The data of poisoned words is not compared. The PHY model never spreads a burst's read phases in the top-level tests. No top-level test writes `MAP_MASK` or checks `MAP_STATUS.bad` (the registers' unit testbench does). `same_id_line_reorder` never reached the inverted order in its eight rounds, because a write to a line is held while a forwarded read of it waits, and it accepts either order. In `rfm_hammer` every RFM was forced, so the RFM issued at RAAIMT in a free slot is shown only by the scheduler's unit test. The 32-bit counts are not driven to saturation anywhere, and `DEVICE_CE_COUNT` saturation only in the registers' unit test. The rate tests pass within four standard deviations of the specification's rate. The bound on a read's wait is checked from the AR handshake, so a read that is never accepted is caught only by the 20,000-cycle watchdog, and tests with the bound on send no error bursts, because its E term is not modelled. The subchannel model takes an update window's rule strictly: every bank must be closed by the first DRAM clock of the cycle in which the window rises. `refresh_after_rda` reaches a refresh PREab inside an RDA's row cycle under random traffic (23 to 27 times per subchannel), not by a single timed read. |
+| memory controller: top-level testbench | The bank clear check allows a window of 16 cycles around each WR, and the drain test allows 38 to 44 entries at a drain's start and 5 to 10 at its end. The data of poisoned words is not compared. The PHY model never spreads a burst's read phases in the top-level tests. No top-level test writes `MAP_MASK` or checks `MAP_STATUS.bad` (the registers' unit testbench does). `same_id_line_reorder` never reached the inverted order in its eight rounds, because a write to a line is held while a forwarded read of it waits, and it accepts either order. In `rfm_hammer` every RFM was forced, so the RFM issued at RAAIMT in a free slot is shown only by the scheduler's unit test. The 32-bit counts are not driven to saturation anywhere, and `DEVICE_CE_COUNT` saturation only in the registers' unit test. The rate tests pass within four standard deviations of the specification's rate. The bound on a read's wait is checked from the AR handshake, so a read that is never accepted is caught only by the 20,000-cycle watchdog. The watchdog checks each read against the bound only until its first R beat, and the wait to the last beat is checked by the test's figure when the test ends. Tests with the bound on send no error bursts, because its E term is not modelled. The subchannel model takes an update window's rule strictly: every bank must be closed by the first DRAM clock of the cycle in which the window rises. `refresh_after_rda` reaches a refresh PREab inside an RDA's row cycle under random traffic (23 to 27 times per subchannel), not by a single timed read. |
 | memory controller: two reads of one line | Two reads of one line that are outstanding together may see concurrent writes in different orders, even with the same ID. The protocol model found this and the specification now states it. The slice never has two reads of one line outstanding. |
 | memory controller: repeated testbench code | The controller's AXI and APB masters and parts of its reference model repeat the slice's bus-functional models with other widths (about 20 runs of six or more lines in the AXI master alone), and the DFI and ECC unit testbenches share their set-up. One parameterized model per bus would serve both blocks. |
 | memory controller: scrub under write-only traffic | The scheduler stays in write mode while no host read waits and the write queue is not empty, so a steady stream of writes alone holds the scrub read, and the patrol, back without bound. The scrub read has no age limit, so the specification gives no bound in cycles on a line's visit gap, only the pass period plus the read's own delay. |
 | memory controller: demand write-back | With a failed device that is not yet marked, nearly every host read asks for a demand write-back, and most requests are dropped (and counted) while the four-entry queue of each subchannel is full. A write-back is cancelled by a write queue entry of its line up to the entry's release, even when that entry has issued, which can drop a safe write-back. |
 | memory controller: merge reads in flight | At most three read-modify-write reads are in flight per subchannel since the op-queue fix (design review MC27), which caps the rate of partial writes. That cap was not measured. The unit case `check_rmw_landing_burst` does not fail on the old RTL, so the fix is shown only by `mc1_scrub_write_race`. |
-| `age_ar_hold` | Fails on both seeds (design review MC39). The host takes a read on AR into its AR register while the read queue has no free host entry, and the read's age counts only from its push into the queue. During a drain held by row conflicts a read taken that way reaches the age limit twice, and its wait passes the bound at AGE_LIMIT 2,048 and 1,024. At the reset limit the second wait is shorter than the service of the older reads, and the test does not fail. |
-| `merge_break_refresh` | Fails (design review MC40). With the postponed refreshes at their limit one refresh is due every tREFI, so with a short tREFI (1,560 nCK, the fine-granularity value of a hot part) and long row timings more than the two refreshes that the bound allows fall into one wait. The bound holds only while the time after the age limit is shorter than about one tREFI. |
-| memory controller: last term of the bound | After the merge read of a read served from a partial write lands, the landing, the line write and the copies already in the copy path come before its R beats. `merge_gap_tail` measures 65 to 68 cycles from the merge RD to the last beat, beyond the 64 cycles of the bound's last term, and a longer PHY read latency adds to that (design review MC41). The whole bound held in every test, with the slack of the row-cycle terms. |
-| memory controller: merge-read bank hold | Only the bank of the next merge read is held from younger reads, so the bank of the one after it can still be opened to another row while the next one is served. A reviewer's scratch runs that aimed younger reads at that bank stayed within the bound (at most 1,326 of 2,488 cycles), and no test has shown a miss. The bank of the write queue's pick reaches the read queue one cycle late, which matters only while no merge read is requested, for example at AGE_LIMIT 0. Younger reads past their own age limit now wait while the hold lasts. That every held read is released within its own bound was worked out by reading only. |
-| memory controller: row timings in the bound | The bound charges one row cycle (tRC) per read ahead, which assumes that tRCD + tRTP + tRP is at most tRC. The registers only require tRAS above tRCD, so a setting that breaks the assumption can break the bound. Found by reasoning, with no test. |
+| memory controller: copy held by writes to its line | A forwarded read's copy asks for the write data port one cycle after the read issues. A host write to the line is taken in the first cycle in which the entry's data is ready and merges, so the data is not ready again until its line write is done, and a write data read for a WR in every ready cycle keeps the copy off the port (design review MC42). A probe on a copy of the write queue, with a stand-in scheduler that issued one new entry as a WR every four cycles, held a copy for 20,000 cycles; in the whole controller a probe held one for 38 cycles, until the WRs ran out. Under such traffic a read's wait can pass the specification's bound. No test in the list shows it, and it is not fixed in this release. |
+| memory controller: bound on a read's wait | The specification's bound was derived by reading the RTL, with no proof. The parts of its last term (the line writes ahead of a merge read, five cycles a copy, the count of return-buffer half conflicts), the hold-backs of an older read's ACT and RD by other banks' commands and the start of service were worked out by reading only, and no test aims at them. The bound is loose: 2,200 cycles at the reset values against a longest measured wait of 655 (`drain_read_wait`), and the last term is 226 cycles against 65 to 68 measured from a merge RD (`merge_gap_tail`) and 83 to 84 in a probe at the largest PHY latencies. |
+| memory controller: read-hold test at AGE_LIMIT 1,024 | At AGE_LIMIT 1,024 (seed 2) `age_ar_hold` no longer catches a host that takes a read on AR without a free read queue entry, because such a host's wait (2,052 cycles on the RTL before the host fix) is within the bound of 2,712. Seed 1 (AGE_LIMIT 2,048) does catch it: such a host passes the bound of 3,884, and the present host's read waits 2,073 cycles. |
+| memory controller: merge-read bank hold | Only the bank of the next merge read is held from younger reads, so the bank of the one after it can still be opened to another row while the next one is served. Probes outside the test list that aimed younger reads at that bank stayed within 1,326 cycles, against a bound of 3,529 at those settings, and no test has shown a miss. The bank of the write queue's pick reaches the read queue one cycle late, which matters only while no merge read is requested, for example at AGE_LIMIT 0. Younger reads past their own age limit now wait while the hold lasts. That every held read is released within its own bound was worked out by reading only. |
 | memory controller: forced RFM count | No signal tells the scheduler that an ACT waits for a bank, so every RFM issued because a bank reached RAAMMT counts as forced. |
 | memory controller: back-off limits | Two or four RFMab per back-off at the reset `t_rfmab` (118 cycles apart) do not fit the 8-bit `abo_window`, so such settings need a shorter `t_rfmab`. Back-off RFMs go ahead of a refresh at its limit, so the refresh rule holds only while alerts come at least ceil(`t_rfmab`/4) + 8 cycles apart, as the specification states. |
 | memory controller: marked decoding | With a device marked, a single-symbol error on any other device is detected, not corrected (one erasure leaves one check symbol). An error on the marked device together with an error on one other device is reported as poison instead of detected for 1 in 255 error values, with RUSER set either way, so the logs count those words as poison. A poisoned word with an error on an unmarked device other than the marked one decodes as a correction for 90 of 22,950 patterns (0.39%), as the specification states. |
 | memory controller: update response register | The register records the PHY's response time and is not read by the controller. Software must check that the PHY's figure covers the specification's acknowledge bound (261 cycles at reset timing, 380 with PRAC). |
-| memory controller: mixed-traffic bus figure | The registered write pick, added for timing, lowered the data bus figure under the 2:1 mix from 87.6% to 78.5% (target 60%). |
+| memory controller: mixed-traffic bus figure | The registered write pick, added for timing, lowered the data bus figure under the 2:1 mix from 87.6% to 78.5%, and taking a read on AR only when a read queue entry is free for it lowered it to 77.9% and 77.5% (target 60%). `random_read_busy` went from 91.59% to 90.34% with the same change (target 70%). |
 | memory controller: second half not reviewed | The plan of the second half (marking, scrub, refresh management, back-off, updates) had no review by someone outside it, and no Murphi model covers scrub and its cancel rule. The faults found while it was built are design review rows MC25 to MC30. The fixes of design review rows MC34 to MC36 had no review by someone outside them. |
 | memory controller: testbench build times | `cml_mc_ddr5_model_tb` and `cml_mc_csr_tb` take about 4 and 3 minutes to build with Verilator, because their tasks are called from many places and Verilator copies a task's body into each. The host testbench had the same cause and now builds in under a minute. |
 | system test | `sys` runs no reset in traffic and no DRAM fault injection, and no fault was planted to show that its split or clear checks catch a broken path. It seeds and reads DRAM through the subchannel model's back door, and checks the clears from start to end, not each one's timing against its WR. |
