@@ -137,15 +137,15 @@ placement, at the slow corner, with no wire load.
 | worst setup slack at 400 MHz, 2 MiB build | at least 0 | +586.5 ps, no failing path | `make synth` |
 | layout of the 256 KiB build, unit by unit, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack | see the layout table | `make pnr` |
 | synthesized 256 KiB netlist in Icarus from X | passes, control outputs known after reset | passes on the present RTL: 1,183 cycles, 122 R beats and 26 B responses checked, 29 fills, 15 write-backs; every valid and ready output, `o_hint_valid`, `o_irq` and `o_pready` known from the first reset edge | `make netlist` |
-| formal proofs | proved, or bounded with the depth stated | 20 of 20 tasks pass: every property proved unbounded except those of `cml_req_in`, bounded at depth 12; 59 s on 8 jobs in the CI run below | `make formal` |
-| line and branch coverage of the RTL, cover points of the test plan | at least 90%, every point | 100% of lines and branches with the written exclusions, 36 of 36 cover points (422 s in the CI run below) | `make coverage` |
-| mutants | every row killed, at most two waived per block | 66 rows: 62 killed, 0 survived, 4 waived (M08 and M37 of the slice, M40 and M59 of the controller); 198 s in the CI run below | `make mutants` |
+| formal proofs | proved, or bounded with the depth stated | 20 of 20 tasks pass: every property proved unbounded except those of `cml_req_in`, bounded at depth 12; 30 s on 8 jobs in the CI run below | `make formal` |
+| line and branch coverage of the RTL, cover points of the test plan | at least 90%, every point | 100% of lines and branches with the written exclusions, 36 of 36 cover points (268 s in the CI run below) | `make coverage` |
+| mutants | every row killed, at most two waived per block | 66 rows: 62 killed, 0 survived, 4 waived (M08 and M37 of the slice, M40 and M59 of the controller); 208 s in the CI run below | `make mutants` |
 | victims checked against the reference model | every victim | 487 to 7,039 per random top-level run, 139,175 in `bank_spread` with 97,777 hint banks and write-backs, and 1,112,519 in the 2 MiB `bank_spread` with 781,954 hint banks and write-backs | `make test`, `make bank_full` |
 | fill bandwidth, read misses with distinct IDs, memory latency 52 cycles (130 ns), the two beats of each fill returned back to back | slave R busy in at least 90% of the steady window (28.8 bytes a cycle of the channel's 32), the specification's sizing of the 32 trackers for 12.8 GB/s | 100.0% busy, 32.00 bytes a cycle (12.80 GB/s), no cycle without a free tracker (24.26 bytes a cycle and 144 such cycles before the early return) | `make test` (`miss_stream_bandwidth_ids`) |
 | idle read miss, AR handshake to the first R beat and to RLAST, memory latency 52 cycles | none stated | 64 and 65 cycles (165 ns to RLAST); 68 and 69 cycles (175 ns) before the early return | `make test` (`miss_stream_bandwidth_ids`) |
 | fill bandwidth, read misses with random IDs, memory latency 52 cycles | no limit | 27.88 bytes a cycle (11.15 GB/s); 23.31 before the early return | `make test` (`miss_stream_bandwidth`) |
 | write-back throughput, eviction-heavy traffic | none stated | 5.6 GB/s (14.01 bytes a cycle) | `make test` (`eviction_heavy`) |
-| CI, `bash .ci/run` on a clean clone with an empty HOME, 8 cores, both blocks | at most 30 minutes | 18 min 7 s, exit 0, 264 passed and the 3 known-issue failures (`age_ar_hold` seeds 1 and 2, `merge_break_refresh`), the longest build 396 s; coverage 315 s (slice only), mutants 221 s (62 killed, 4 waived, both blocks), formal 45 s (20 proved), with two `make mc_synth` runs of 2 cores each beside it and a mutant run of 2 jobs in its first 5 minutes | `.ci/run` |
+| CI, `bash .ci/run` on a clean clone with an empty HOME, 8 cores, both blocks | at most 30 minutes | 15 min 56 s, exit 0, 267 passed, no known-issue test left, the longest build 346 s; coverage 268 s (slice only), mutants 208 s (62 killed, 4 waived, both blocks), formal 30 s (20 proved), with one `make mc_synth` run of 2 cores beside it | `.ci/run` |
 
 The bank figure depends on how the fifteen peer slices write, which the specification does
 not give. On the die of the specification the sixteen slices are copies of one build, so the
@@ -544,8 +544,8 @@ Measured results, from `make test` on the final RTL (PHY read latency 16 nCK unl
 | error on the marked device plus one other device, not flagged | none | 0 at the top, 0 of 5,875,200 in the unit test | `mc8_marked_plus_one`, unit `cml_mc_ecc_tb` |
 | two-device errors miscorrected, unmarked | 8 of 255 per pair (3.14%) in the specification | 3.59% and 3.39% (8,192 words each); 91,800 of 2,926,125 in the unit test | `two_device_rate`, unit `cml_mc_ecc_tb` |
 | scrub write-back raced by host writes | the host's data survives | 8 of 8 directed rounds cancelled, random phases clean | `mc1_scrub_write_race` |
-| worst setup slack at 400 MHz, slow corner, before placement | at least 0 | -376.2 ps (total negative slack -2,660,016 ps) on the final RTL. The worst path runs from the write queue's op queue through its data-ready flags and pick, the scheduler's issue, and the write queue's merge and allocation into its pick's age counters. The merge-read order queue has +782.6 ps and the read queue's hold of the next merge read's bank +415.9 ps. Earlier runs: -447.9 ps on the RTL before the merge-read fixes, -796.9 ps with the first version of the order queue, -454.6 ps on the complete controller before design review rows MC31 to MC36, -770.1 ps at the second attempt on the main path and -2,623.6 ps at the first | `make mc_synth` |
-| standard-cell area, macros excluded | none stated | 73,224.4 um2 on the final RTL: write queues 33,852.7, schedulers 10,287.6, DFI units 10,169.0, read queues 9,793.8, host units 5,724.6, registers 2,286.1, scrub 1,084.3, clear merge 13.8 (two instances of each per-subchannel unit), and 4,450.3 um2 of RAM tiles | `make mc_synth` |
+| worst setup slack at 400 MHz, slow corner, before placement | at least 0 | -382.2 ps (total negative slack -1,704,115 ps) on the final RTL. The worst path runs from the write queue's op queue through its data-ready flags and pick, the scheduler's issue, and the write queue's merge and allocation into its pick's age counters. ARREADY, which now needs two free read queue entries while the AR register is pushed, has +1,247.5 ps at its output. Earlier runs: -376.2 ps before that change, -447.9 ps on the RTL before the merge-read fixes, -796.9 ps with the first version of the order queue, -454.6 ps on the complete controller before design review rows MC31 to MC36, -770.1 ps at the second attempt on the main path and -2,623.6 ps at the first | `make mc_synth` |
+| standard-cell area, macros excluded | none stated | 73,156.0 um2 on the final RTL: write queues 33,994.7, schedulers 10,143.4, DFI units 10,155.2, read queues 9,819.0, host units 5,674.4, registers 2,279.6, scrub 1,063.3, clear merge 13.8 (two instances of each per-subchannel unit), and 4,450.3 um2 of RAM tiles | `make mc_synth` |
 
 The rate tests pass when the measured rate lies within four standard deviations of the
 specification's.
@@ -611,7 +611,7 @@ None of the rows is a hang.
 | poisoned word with a further bit error | Decodes as correctable and is miscorrected, the usual limit of SECDED. |
 | line coverage | Verilator counts statement blocks, so continuous assignments are not measured by `make coverage`. |
 | netlist test payloads | `make netlist` checks response and address fields (`o_s_bresp`, `o_s_rresp`, `o_s_rlast`, the IDs, `o_hint_bank`, the master address and data) only while their valid is high. They are unknown until first use after reset, which AXI allows. |
-| memory controller: clock | `make mc_synth` misses 400 MHz at the slow corner before placement after its two attempts: -2,623.6 ps at the first, -770.1 ps at the second (total negative slack from -46,953,232 to -9,874,367 ps), so the miss is listed here. For the second attempt the scheduler's timing counters update from the registered command one cycle later, with the flags of the next cycle masked by a shallow decode of that command, the write queue's pick is registered, and the scheduler no longer rechecks the read queue's pick. The worst path now runs inside the write queue and the read queue: write data buffer state, write queue data ready, the read queue's copy-ready and pick, the scheduler's choice, the write queue's merge and allocation on the same cycle's issue, into its pick's age counters. The -770.1 ps was measured on the main path with the new scheduler. On the complete controller the figure is -454.6 ps (total -2,698,443 ps), with the worst path from the write queue's op queue through its data-ready flags, its pick, the scheduler's issue and its merge and allocation into the pick's age counters. On the final RTL, with the fixes of design review rows MC31 to MC38, the figure is -376.2 ps (total -2,660,016 ps) with the same worst path. |
+| memory controller: clock | `make mc_synth` misses 400 MHz at the slow corner before placement after its two attempts: -2,623.6 ps at the first, -770.1 ps at the second (total negative slack from -46,953,232 to -9,874,367 ps), so the miss is listed here. For the second attempt the scheduler's timing counters update from the registered command one cycle later, with the flags of the next cycle masked by a shallow decode of that command, the write queue's pick is registered, and the scheduler no longer rechecks the read queue's pick. The worst path now runs inside the write queue and the read queue: write data buffer state, write queue data ready, the read queue's copy-ready and pick, the scheduler's choice, the write queue's merge and allocation on the same cycle's issue, into its pick's age counters. The -770.1 ps was measured on the main path with the new scheduler. On the complete controller the figure is -454.6 ps (total -2,698,443 ps), with the worst path from the write queue's op queue through its data-ready flags, its pick, the scheduler's issue and its merge and allocation into the pick's age counters. With the fixes of design review rows MC31 to MC38 the figure was -376.2 ps (total -2,660,016 ps), and on the final RTL, with the fix of MC39, it is -382.2 ps (total -1,704,115 ps) with the same worst path. |
 | memory controller: mutants | The controller's 30 rows (M40 to M69, draw 5, 15 in control logic) run in `make mutants`: 28 killed and 2 waived (M40, M59), each a reset value that no reachable state reads. Two of the killed rows (M47, M48) survived the first run and are now killed by assertions added for them in the write queue (the data RAM is enabled only for an access, a free entry waits for no merge read). The limit of two waivers is counted per block, so the slice and the controller have two each. Neither waiver was tried with eqy. |
 | memory controller: coverage and proofs | `make coverage` and `make formal` cover only the slice. No line, branch or cover-point figure and no proof exists for the controller. |
 | memory controller: writes below the drain mark | Once a drain has ended at the low watermark, the writes left in the queue issue only when no host read waits, so under a steady read stream they can stay queued without bound. The data is still correct, because reads are served from the queue, but its bank clear waits as long. |
@@ -637,5 +637,6 @@ None of the rows is a hang.
 | memory controller: mixed-traffic bus figure | The registered write pick, added for timing, lowered the data bus figure under the 2:1 mix from 87.6% to 78.5%, and taking a read on AR only when a read queue entry is free for it lowered it to 77.9% and 77.5% (target 60%). `random_read_busy` went from 91.59% to 90.34% with the same change (target 70%). |
 | memory controller: second half not reviewed | The plan of the second half (marking, scrub, refresh management, back-off, updates) had no review by someone outside it, and no Murphi model covers scrub and its cancel rule. The faults found while it was built are design review rows MC25 to MC30. The fixes of design review rows MC34 to MC36 had no review by someone outside them. |
 | memory controller: testbench build times | `cml_mc_ddr5_model_tb` and `cml_mc_csr_tb` take about 4 and 3 minutes to build with Verilator, because their tasks are called from many places and Verilator copies a task's body into each. The host testbench had the same cause and now builds in under a minute. |
+| mutant table line numbers | 33 rows of the mutant table (slice and controller) give line numbers that later changes moved. `make mutants` finds each row's line by its text and prints the move, and it found every row's line in the CI run. |
 | system test | `sys` runs no reset in traffic and no DRAM fault injection, and no fault was planted to show that its split or clear checks catch a broken path. It seeds and reads DRAM through the subchannel model's back door, and checks the clears from start to end, not each one's timing against its WR. |
-| CI length | The CI run took 18 min 7 s on 8 cores, with two synthesis runs of 2 cores each beside it. On 2 cores it has not been measured. The controller's subchannel-model and register unit testbenches are the longest builds (see their row). |
+| CI length | The CI run took 15 min 56 s on 8 cores, with one synthesis run of 2 cores beside it. On 2 cores it has not been measured. The controller's subchannel-model and register unit testbenches are among the longest builds (see their row). |
