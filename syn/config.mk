@@ -79,6 +79,12 @@ ifneq ($(CML_UNIT),)
   # Hold repair leaves 20 ps, because the routed tree with extracted parasitics
   # comes out faster than the placement estimate that repair works from.
   export HOLD_SLACK_MARGIN      = 20
+  # Setup repair aims at 100 ps of slack, not at zero, because detailed
+  # routing made paths that global route left just met up to 88 ps slower
+  # (cml_data, from -1.7 ps after global route to -89.6 ps at sign-off).
+  # The flow does not repair after detailed route. The margin only asks
+  # more of the repair; every check still times against the real clock.
+  export SETUP_SLACK_MARGIN     = 100
 endif
 
 # ASSEMBLY
