@@ -82,7 +82,9 @@ module cml_data
 
   // Beat b always lives in bank b. Line accesses take steps 0 and 1, their data is decoded or
   // sent to the WBQ at DATA_STEP and DATA_STEP + 1, and a read-modify-write merges there and
-  // writes each merged beat back in the following step.
+  // writes each merged beat back in the following step. WDB data is registered at the port, so
+  // an op reads the port one step before it uses the data. A full-line write reads it at step 0
+  // and writes both banks at step 1.
   function automatic logic [USE_W-1:0] op_use(input logic valid, input op_kind_e kind,
                                               input logic first_beat, input logic two_beats,
                                               input int unsigned step);
@@ -99,9 +101,10 @@ module cml_data
         end
         OP_READ_ERR: uses[USE_CORR] = (step == DATA_STEP);  // one beat per issue
         OP_WRITE: begin
-          if (step < BEATS) begin
-            uses[step]    = 1'b1;
+          if (step == 0) begin
             uses[USE_WDB] = 1'b1;
+          end else if (step == 1) begin
+            uses[BEATS-1:0] = '1;
           end
         end
         OP_VICTIM: begin
@@ -113,7 +116,7 @@ module cml_data
           if (step == DATA_STEP + 1) uses[0] = 1'b1;
           if (step == DATA_STEP + 2) uses[1] = 1'b1;
           uses[USE_CORR] = data_step;
-          uses[USE_WDB]  = data_step;
+          uses[USE_WDB]  = (step == DATA_STEP - 1) || (step == DATA_STEP);
         end
         default: ;
       endcase
@@ -317,6 +320,8 @@ module cml_data
   logic         [ BEAT_ECC_W-1:0] bank_rdata     [BEATS];
   logic         [     BEAT_W-1:0] merge_data_r;
   beat_poison_t                   merge_poison_r;
+  logic         [LINE_DATA_W-1:0] wdb_data_r;  // WDB answer to the last cycle's index
+  logic         [ LINE_BYTES-1:0] wdb_mask_r;
 
   assign start_now = start ? head_use[0] : '0;
 
@@ -367,7 +372,7 @@ module cml_data
           enc_poison = fill_slot_r[0].poison;
         end
         default: begin
-          enc_data   = i_wdb_rd_data[b*BEAT_W+:BEAT_W];
+          enc_data   = wdb_data_r[b*BEAT_W+:BEAT_W];
           enc_poison = '0;
         end
       endcase
@@ -395,6 +400,13 @@ module cml_data
 
   // WDB PORT
   // The port belongs to whichever op needs it in this cycle. The check at start keeps it single.
+  // The answer is registered before any logic, because the read crosses cml_req_in and back
+  // within the cycle, and its data is used in the following step.
+  always_ff @(posedge i_clk) begin
+    wdb_data_r <= i_wdb_rd_data;
+    wdb_mask_r <= i_wdb_rd_mask;
+  end
+
   always_comb begin
     o_wdb_rd_idx = head_op.wdb;
     for (int unsigned s = 1; s <= LAST_STEP; s++) begin
@@ -447,9 +459,9 @@ module cml_data
   beat_poison_t                  merged_poison;
 
   always_comb begin
-    wdb_beat = corr_second ? i_wdb_rd_data[BEAT_W+:BEAT_W] : i_wdb_rd_data[0+:BEAT_W];
-    wdb_beat_mask = corr_second ? i_wdb_rd_mask[BEAT_BYTES+:BEAT_BYTES]
-                                : i_wdb_rd_mask[0+:BEAT_BYTES];
+    wdb_beat = corr_second ? wdb_data_r[BEAT_W+:BEAT_W] : wdb_data_r[0+:BEAT_W];
+    wdb_beat_mask = corr_second ? wdb_mask_r[BEAT_BYTES+:BEAT_BYTES]
+                                : wdb_mask_r[0+:BEAT_BYTES];
     for (int unsigned y = 0; y < BEAT_BYTES; y++) begin
       merged[y*8+:8] = wdb_beat_mask[y] ? wdb_beat[y*8+:8] : dec_data[y*8+:8];
     end
@@ -612,7 +624,7 @@ module cml_data
     a_write_full_mask :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       bank_en[b] && bank_we[b] && bank_src[b] == SRC_WDB
-      |-> &i_wdb_rd_mask[b*BEAT_BYTES+:BEAT_BYTES]);
+      |-> &wdb_mask_r[b*BEAT_BYTES+:BEAT_BYTES]);
   end
 
   for (genvar u = BEATS; u < USE_W; u++) begin : g_use_check

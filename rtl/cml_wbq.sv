@@ -103,27 +103,29 @@ module cml_wbq
   end
 
   // LINE CAMS
-  // The T1 lookup and the allocation each compare against every entry of their line.
+  // The T1 lookup and the allocation each compare against every entry of their line. Only one
+  // forwarding entry can hold a line (a_one_fwd_per_line), so each index is an OR of the
+  // matching entries' numbers instead of a priority encode, which keeps the lookup shallow.
   logic     [ENTRIES-1:0] cam_match;
   logic     [ENTRIES-1:0] older_match;
   logic                   older_hit;
   wbq_idx_t               older_idx;
 
   always_comb begin
-    o_cam_hit = 1'b0;
-    o_cam_idx = '0;
-    older_hit = 1'b0;
-    older_idx = '0;
     for (int e = 0; e < ENTRIES; e++) begin
       cam_match[e]   = valid_r[e] && fwd_r[e] && (line_r[e] == i_cam_line);
       older_match[e] = valid_r[e] && fwd_r[e] && (line_r[e] == i_alloc_line);
-      if (cam_match[e]) begin
-        o_cam_hit = 1'b1;
-        o_cam_idx = wbq_idx_t'(e);
-      end
-      if (older_match[e]) begin
-        older_hit = 1'b1;
-        older_idx = wbq_idx_t'(e);
+    end
+    o_cam_hit = |cam_match;
+    older_hit = |older_match;
+    for (int b = 0; b < WBQ_W; b++) begin
+      o_cam_idx[b] = 1'b0;
+      older_idx[b] = 1'b0;
+      for (int e = 0; e < ENTRIES; e++) begin
+        if (((e >> b) & 1) != 0) begin
+          o_cam_idx[b] = o_cam_idx[b] | cam_match[e];
+          older_idx[b] = older_idx[b] | older_match[e];
+        end
       end
     end
   end
@@ -772,6 +774,9 @@ module cml_wbq
     !i_rst_n || !i_alloc_valid || (o_free_count != '0 && !valid_r[o_alloc_idx]));
   a_one_fwd_per_line :
   assert property (@(posedge i_clk) !i_rst_n || !fwd_line_shared);
+  a_cam_one_match :
+  assert property (@(posedge i_clk)
+    !i_rst_n || ($countones(cam_match) <= 1 && $countones(older_match) <= 1));
   a_cam_newest :
   assert property (@(posedge i_clk) !i_rst_n || !cam_stale);
   a_cam_finds_line :

@@ -1157,6 +1157,19 @@ module cml_data_tb;
       directed.push_back(make_op(OP_RMW, i + 6));
       directed.push_back(make_read(i + 6, 0, 1));
     end
+
+    // Full writes, a partial write and a WRAP read of one line back to back
+    for (int i = 0; i < 8; i++) begin
+      tb_op_t op;
+      directed.push_back(make_op(OP_WRITE, i + 7));
+      directed.push_back(make_op(OP_WRITE, i + 7));
+      op = make_op(OP_RMW, i + 7);
+      op.wmask = random_mask();
+      directed.push_back(op);
+      directed.push_back(make_read(i + 7, 1, 1));
+      directed.push_back(make_op(OP_WRITE, i + 8));
+      directed.push_back(make_read(i + 8, 0, 1));
+    end
     drain("bank conflicts");
   endtask
 
