@@ -107,10 +107,11 @@ pnr_budgets:
 pnr_status:
 	python3 scripts/pnr_report.py status .
 
-# GATE-LEVEL TEST OF THE 256 KIB BUILD
-# Synthesis and the Icarus run take about ten minutes, so this stays out of CI.
+# GATE-LEVEL TESTS OF THE 256 KIB BUILD AND THE MEMORY CONTROLLER
+# The controller's netlist is the one of make mc_synth, made first when it is missing or
+# stale. Its synthesis alone takes about an hour, so this stays out of CI.
 netlist:
-	bash scripts/netlist.sh $(BUILD)/netlist
+	bash scripts/netlist.sh $(BUILD)/netlist $(BUILD)/mc_synth
 
 clean:
 	rm -rf $(BUILD)

@@ -109,13 +109,25 @@ The test command is `make lint test elab`. CI runs it through `bash .ci/run`, an
 | `make pnr` | OpenROAD flow layout of the 256 KiB build, unit by unit, at both corners, a check of every unit's routing, DRC and slack, and the assembly of the slice from the kept abstracts of the units once all of them pass (not part of CI). `UNITS` names the units to lay out, by default those without a passing row for their present files in `syn/pnr_results.tsv`. `PNR_JOBS` units run at once and `PNR_ROUTES` of them in detailed route (default one each), with `NUM_CORES` threads per unit. |
 | `make pnr_budgets` | Synthesizes each unit of the 256 KiB build and writes the maximum delays of the ports between units into `syn/units/` (not part of CI). |
 | `make pnr_status` | Prints each row of `syn/pnr_results.tsv` and whether it is stale. |
-| `make netlist` | Synthesizes the 256 KiB build and runs one directed test on the netlist in Icarus from X (about ten minutes, not part of CI). |
+| `make netlist` | Runs one directed test in Icarus from X on the synthesized netlist of the 256 KiB build and on that of the memory controller, and fails when either test fails or cannot run (not part of CI, see below). |
 | `make model` | The Murphi protocol models of the slice and the memory controller (not part of CI). |
 | `make clean` | Removes `build/`. |
 
 `dv/tests.list` holds the slice's unit, top-level and bank tests, the memory controller's unit
 tests (`unit cml_mc_*`) and top-level tests (`mc` lines), and the system test of the slice with
 the controller (`sys` lines), so `make test` covers both blocks and the two together.
+
+`make netlist` synthesizes the 256 KiB build (about ten minutes) and takes the controller's
+netlist from the folder of `make mc_synth`, running that synthesis first when its netlist is
+missing or stale (about 70 minutes on 2 cores). `NETLIST` and `NETLIST_MC` name existing
+netlists instead. Both netlists run with the ASAP7 cell models and the simulation models of
+the RAM tiles, with no initial value and nothing forced. The controller's test checks every
+valid, ready, DFI command and enable and interrupt output for unknown bits in every cycle from
+the first clock edge in reset, and the reset values that the specification gives. It then
+brings the DRAM up through the registers, writes and reads whole lines on both ports before and
+after a refresh, and checks the read data, the data held by its own subchannel models
+(`dv/netlist`), the DFI command and data rules that those models check, and the bank clears.
+The last lines name each block's result.
 
 A test passes only when it exits with code 0 and its last line starts with `PASS `. A test
 named in the known-issues table below still runs and has its result printed, but it is not
