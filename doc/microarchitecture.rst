@@ -171,6 +171,40 @@ The free counts from ``cml_mshr``, ``cml_wbq`` and ``cml_data`` are registered a
 every allocation made in an earlier cycle. Counting the busy passes against them is what lets
 a pass take its resources at W without a reservation handshake.
 
+Tracker check
+~~~~~~~~~~~~~
+
+The merge-full and set-full holds come from ``cml_mshr``, which compares the candidate's line
+with its 32 trackers. We keep that compare off the path between the two units: the line
+leaves the candidate register, and ``cml_mshr`` registers its answer. The answer in a cycle
+is therefore the one for the line of the previous cycle, and a candidate is checked only
+after a full cycle in the register. The candidate register is loaded whenever it is empty or
+its candidate leaves, in either cycle parity, so back-to-back passes still issue every two
+cycles. The AR queue keeps its head in a register in front of a FIFO, so the pick can take the
+entry behind the head in the cycle the head issues. The AW, wait buffer and maintenance
+sources do not show their next entry, so a source whose candidate issues sits out that pick.
+An AR head that is the candidate is not diverted to the ID wait buffer before its check cycle.
+
+The answer must count the trackers exactly as the state of the check cycle holds them. These
+events land at the end of the compare cycle, and ``cml_mshr`` folds each one into the
+registered answer:
+
+- An allocation at W (always an odd cycle). The next pass on its set can be checked in the
+  following even cycle, because the pass is no longer busy there. Its way is added to the
+  set's reserved mask when its set is the candidate's, so no set takes a seventeenth tracker.
+  A new tracker holds one request and never makes a line merge-full.
+- An attach at W. A tracker of the candidate's line that goes from four to five requests
+  counts as full, so no list overflows its four secondary places.
+- A tracker that finishes. Its line and way no longer count, as in the state after it.
+
+No two trackers can hold one line, because a pass of the same set is held while another is
+busy and the T1 lookup sees every allocation. The simulation assertion ``a_check_answer``
+compares the registered answer with the compare on the present state whenever the line did
+not change, and ``cml_mshr_tb`` covers each of the three events.
+
+The tracker check adds no cycle or two cycles to an idle read between the AR handshake and its
+pass, depending on the cycle parity at which the request reaches the head.
+
 Writes need no ID hold because every B leaves at W in pass order, and the AW queue issues from
 its head only. A read hit is known at T1 and its data op is in pass order from then on, so a
 same-ID read behind it can issue in the next even cycle.
@@ -183,9 +217,9 @@ Data array and the data-op queue
 
 The data array is two beat banks. Bank 0 holds beat 0 of every line and bank 1 beat 1, each
 288 bits wide (four 64-bit words, each with 8 SECDED bits). A line op uses the two banks in
-consecutive cycles, in burst order, so ops can start every cycle and beats leave in burst order.
-An op starts only when its first bank is free, so a WRAP read from beat 1 after an INCR read
-costs one idle cycle.
+consecutive cycles, in burst order, so beats leave in burst order. An op starts only when its
+first bank is free, so a WRAP read from beat 1 after an INCR read costs one idle cycle, and so
+does any op that needs a bank at step 0 right after a full-line write.
 
 Each beat bank is a ``cml_sram_1p`` with ``READ_LATENCY`` 3, set through the ``RAM_LATENCY``
 parameter of ``cml_data``, which is 3 in both builds. The wrapper has three registers on the
@@ -200,6 +234,16 @@ Step *k* of an op is the *k*-th cycle after it leaves the queue head. A line op 
 first bank at step 0 and the other at step 1, and the first beat leaves its bank at step 3. A
 victim op or a fence retires at step 4. An idle read hit has its first R beat 5 cycles after
 the op is pushed.
+
+The WDB read crosses into ``cml_req_in`` and back within one cycle, so ``cml_data`` registers
+the answer at its ports, before any logic, and an op sends its WDB index one step before it
+uses the data:
+
+- A full-line write reads the WDB at step 0 and writes both banks at step 1. An op that starts
+  in the next cycle and needs a bank at step 0 waits one cycle, which also keeps a later read
+  of the line behind the write. A write can follow a write in the next cycle.
+- A read-modify-write reads the WDB at steps 2 and 3 and merges beat 0 at step 3 and beat 1 at
+  step 4.
 
 The first ``make synth`` run of the 2 MiB build had the banks at a read latency of 1 and failed
 timing with a worst slack of -4133.7 ps. The path was the fan-out of address and controls into
@@ -357,7 +401,9 @@ The WBQ has 16 entries with data in two beat banks, so an eviction writes each b
 sends it without a port conflict. An entry's line is written at W of the evicting pass and is
 visible to the CAM from the next cycle. The victim op delivers its data a few cycles later.
 
-- The CAM returns only the newest, still forwardable entry of a line. A miss that hits it pins
+- The CAM returns only the newest, still forwardable entry of a line. At most one such entry
+  holds a line (assertion ``a_one_fwd_per_line``, proved in the WBQ proof), so the index is an
+  OR of the matching entries' numbers, not a priority encode. A miss that hits it pins
   the entry at T1. The pin is set at the end of that cycle and a B in the same cycle does not
   free the entry, so the entry is never reused under a fill that still has to read it.
 - An entry is freed when its B has returned and it is not pinned.
@@ -525,7 +571,7 @@ Read-hit latency, idle slice:
    * - 0
      - AR handshake
    * - 1 to 2
-     - Candidate registered, pass issued at the next even cycle (I)
+     - Candidate registered and checked for a cycle, pass issued at the next even cycle (I)
    * - 3 to 5
      - T1 (hit known), T2, W (data op pushed)
    * - 6 to 9
@@ -534,8 +580,9 @@ Read-hit latency, idle slice:
    * - 10 to 11
      - Correction, first R beat valid (5 cycles after the push)
 
-The budget is 11 cycles against the 14-cycle target. ``rd_hit_latency`` measures 11 cycles in
-both builds.
+The budget is 11 cycles against the 14-cycle target. When the candidate's check cycle falls
+on an odd cycle, the pass waits for the next even one, and the read takes 13 cycles.
+``rd_hit_latency`` measures 11 cycles in both builds.
 
 R-channel busy: one pass per two cycles and two beats per read give a ceiling of 100%. A WRAP
 read from beat 1 after a read that ended in bank 1 costs one cycle. The 90% target leaves
@@ -687,7 +734,8 @@ Data path (``cml_data``, ``cml_mshr``, ``cml_wbq``, ``cml_req_in``)
      - Victim op or fence of an MSHR retired. Fill writes for that MSHR may start.
    * - ``wdb_rd_idx``, ``wdb_rd_data``, ``wdb_rd_mask``, ``wdb_release_*``
      - data, req_in
-     - Combinational WDB read and release after a write or read-modify-write.
+     - Combinational WDB read, registered by the data unit, and release after a write or
+       read-modify-write.
    * - ``evict_valid``, ``evict_idx``, ``evict_beat``, ``evict_data``
      - data
      - Raw victim beats to a WBQ entry. Always accepted.

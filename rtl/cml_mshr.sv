@@ -230,8 +230,43 @@ module cml_mshr
   assign o_cam_idx          = lowest_index(cam_line_match);
   assign o_cam_way          = cam_way;
   assign o_resv_mask        = cam_way_mask;
-  assign o_check_merge_full = |(check_line_match & list_full);
-  assign o_check_set_full   = &check_way_mask;
+  // ISSUE CHECK
+  // The answer is registered, so it is the one for the line of the previous cycle against
+  // the state of this cycle. The allocation, attach and finish of the compare cycle take
+  // effect at its end, so they are folded in here exactly as the next state will hold them.
+  logic [TRACKERS-1:0] check_kept_match;
+  logic [TRACKERS-1:0] list_full_nxt;
+  logic [    WAYS-1:0] check_way_mask_nxt;
+  logic                check_merge_full_r;
+  logic                check_set_full_r;
+
+  always_comb begin
+    check_way_mask_nxt = '0;
+    for (int e = 0; e < TRACKERS; e++) begin
+      check_kept_match[e] = check_line_match[e] && !(finish && stream_idx_r == mshr_idx_t'(e));
+      list_full_nxt[e] = list_full[e] || (i_attach_valid && i_attach_idx == mshr_idx_t'(e)
+          && count_r[e] == COUNT_W'(MSHR_REQS - 1));
+      if (check_set_match[e] && !(finish && stream_idx_r == mshr_idx_t'(e))) begin
+        check_way_mask_nxt = check_way_mask_nxt | (WAYS'(1) << way_r[e]);
+      end
+    end
+    if (i_alloc_valid && line_set(i_alloc.line) == line_set(i_check_line)) begin
+      check_way_mask_nxt = check_way_mask_nxt | (WAYS'(1) << i_alloc.way);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      check_merge_full_r <= 1'b0;
+      check_set_full_r   <= 1'b0;
+    end else begin
+      check_merge_full_r <= |(check_kept_match & list_full_nxt);
+      check_set_full_r   <= &check_way_mask_nxt;
+    end
+  end
+
+  assign o_check_merge_full = check_merge_full_r;
+  assign o_check_set_full   = check_set_full_r;
 
   // ALLOCATE
   assign alloc_idx          = lowest_index(~valid_r);
@@ -1068,6 +1103,21 @@ module cml_mshr
   a_check_one_entry :
   assert property (@(posedge i_clk)
     !i_rst_n || (check_line_match & (check_line_match - 1'b1)) == '0);
+
+  // The registered check answer against the old combinational one
+  line_addr_t check_line_last_r;
+  logic       check_line_known_r;
+
+  always_ff @(posedge i_clk) begin
+    check_line_last_r <= i_check_line;
+    check_line_known_r <= i_rst_n;
+  end
+
+  a_check_answer :
+  assert property (@(posedge i_clk)
+    !i_rst_n || !check_line_known_r || check_line_last_r != i_check_line
+      || o_check_merge_full == |(check_line_match & list_full)
+        && o_check_set_full == &check_way_mask);
   a_alloc_new_line :
   assert property (@(posedge i_clk) !i_rst_n || !i_alloc_valid || alloc_line_match == '0);
   a_alloc_free_way :

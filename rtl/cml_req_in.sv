@@ -109,43 +109,73 @@ module cml_req_in
   endfunction
 
   // AR QUEUE
-  queued_req_t                           ar_request;
-  queued_req_t                           ar_head;
-  logic                                  ar_empty;
-  logic                                  ar_valid;
-  logic                                  ar_full;
-  logic                                  ar_pop;
-  logic                                  ar_push;
-  pass_t                                 ar_pass;
-  logic        [$clog2(ARQ_DEPTH+1)-1:0] ar_count;
+  // The head sits in its own register in front of a FIFO, so the issue stage can pick the
+  // entry behind it in the cycle that the head leaves.
+  localparam int unsigned ARQ_COUNT_W = $clog2(ARQ_DEPTH + 1);
+  localparam int unsigned ARQ_REST_W = $clog2(ARQ_DEPTH);
 
-  assign ar_request  = check_request(i_s_arid, i_s_araddr, i_s_arlen, i_s_arsize, i_s_arburst);
-  assign o_s_arready = i_rst_n && i_init_done && !ar_full;
-  assign ar_push     = i_s_arvalid && o_s_arready;
-  assign ar_valid    = !ar_empty;
+  queued_req_t                   ar_request;
+  queued_req_t                   ar_head_r;
+  logic                          ar_valid_r;  // head register holds a request
+  queued_req_t                   ar_next;
+  logic                          ar_rest_empty;
+  logic                          ar_rest_full;
+  logic                          ar_rest_push;
+  logic                          ar_rest_pop;
+  logic        [ ARQ_REST_W-1:0] ar_rest_count;
+  logic                          ar_head_load;
+  logic                          ar_full;
+  logic                          ar_pop;
+  logic                          ar_push;
+  pass_t                         ar_pass;
+  pass_t                         ar_next_pass;
+  logic        [ARQ_COUNT_W-1:0] ar_count;
+
+  assign ar_request   = check_request(i_s_arid, i_s_araddr, i_s_arlen, i_s_arsize, i_s_arburst);
+  assign ar_count     = ARQ_COUNT_W'(ar_valid_r) + ARQ_COUNT_W'(ar_rest_count);
+  assign ar_full      = 32'(ar_count) == ARQ_DEPTH;
+  assign o_s_arready  = i_rst_n && i_init_done && !ar_full;
+  assign ar_push      = i_s_arvalid && o_s_arready;
+  assign ar_head_load = !ar_valid_r || ar_pop;
+  assign ar_rest_pop  = ar_head_load && !ar_rest_empty;
+  assign ar_rest_push = ar_push && !(ar_head_load && ar_rest_empty);
 
   cml_fifo #(
       .WIDTH($bits(queued_req_t)),
-      .DEPTH(ARQ_DEPTH)
+      .DEPTH(ARQ_DEPTH - 1)
   ) u_ar_queue (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_push (ar_push),
+      .i_push (ar_rest_push),
       .i_data (ar_request),
-      .i_pop  (ar_pop),
-      .o_data (ar_head),
-      .o_empty(ar_empty),
-      .o_full (ar_full),
-      .o_count(ar_count)
+      .i_pop  (ar_rest_pop),
+      .o_data (ar_next),
+      .o_empty(ar_rest_empty),
+      .o_full (ar_rest_full),
+      .o_count(ar_rest_count)
   );
 
-  always_comb begin
-    ar_pass       = '0;
-    ar_pass.kind  = ar_head.error ? PASS_READ_ERR : PASS_READ;
-    ar_pass.line  = ar_head.line;
-    ar_pass.id    = ar_head.id;
-    ar_pass.burst = ar_head.burst;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) ar_valid_r <= 1'b0;
+    else if (ar_head_load) ar_valid_r <= !ar_rest_empty || ar_push;
   end
+
+  always_ff @(posedge i_clk) begin
+    if (ar_head_load) ar_head_r <= ar_rest_empty ? ar_request : ar_next;
+  end
+
+  function automatic pass_t read_pass(input queued_req_t request);
+    pass_t pass;
+    pass       = '0;
+    pass.kind  = request.error ? PASS_READ_ERR : PASS_READ;
+    pass.line  = request.line;
+    pass.id    = request.id;
+    pass.burst = request.burst;
+    return pass;
+  endfunction
+
+  assign ar_pass      = read_pass(ar_head_r);
+  assign ar_next_pass = read_pass(ar_next);
 
   // AW QUEUE
   queued_req_t                           aw_request;
@@ -257,8 +287,10 @@ module cml_req_in
   ) u_issue (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
-      .i_ar_valid        (ar_valid),
+      .i_ar_valid        (ar_valid_r),
       .i_ar_pass         (ar_pass),
+      .i_ar_next_valid   (!ar_rest_empty),
+      .i_ar_next_pass    (ar_next_pass),
       .o_ar_pop          (ar_pop),
       .i_aw_valid        (aw_valid),
       .i_aw_pass         (aw_pass),
@@ -407,6 +439,12 @@ module cml_req_in
   a_queue_counts :
   assert property (@(posedge i_clk)
     !i_rst_n || 32'(ar_count) <= ARQ_DEPTH && 32'(aw_count) <= AWQ_DEPTH);
+  a_ar_head_first :
+  assert property (@(posedge i_clk) !i_rst_n || ar_valid_r || ar_rest_empty);
+  a_ar_rest_room :
+  assert property (@(posedge i_clk) !i_rst_n || !ar_rest_push || !ar_rest_full);
+  a_ar_pop_head :
+  assert property (@(posedge i_clk) !i_rst_n || !ar_pop || ar_valid_r);
 `endif
 
 endmodule

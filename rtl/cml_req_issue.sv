@@ -10,6 +10,8 @@ module cml_req_issue
     // SOURCES
     input  logic       i_ar_valid,
     input  pass_t      i_ar_pass,
+    input  logic       i_ar_next_valid,  // entry behind the AR head
+    input  pass_t      i_ar_next_pass,
     output logic       o_ar_pop,
     input  logic       i_aw_valid,
     input  pass_t      i_aw_pass,
@@ -63,8 +65,8 @@ module cml_req_issue
   } wait_entry_t;
 
   // CYCLE PARITY
-  // The candidate is picked in odd cycles and checked in even ones. The phase is taken again
-  // from every free slot, so it follows the tag pipeline without a shared parity wire.
+  // Candidates are checked in even cycles. The phase is taken again from every free slot, so
+  // it follows the tag pipeline without a shared parity wire.
   logic odd_r;
 
   always_ff @(posedge i_clk) begin
@@ -125,39 +127,64 @@ module cml_req_issue
   end
 
   // AR HEAD
+  // The head stays in the AR queue while it is the candidate, so it is not diverted before
+  // its check cycle.
   logic ar_blocked;
+  logic ar_next_blocked;
+  logic ar_next_has_wait;
+  logic ar_cand_waiting;
+  logic ar_pop;
   logic ar_ready;
 
-  assign ar_blocked = pending_r[i_ar_pass.id[HOLD_W-1:0]] || wait_has_ar_id;
-  assign ar_ready   = i_ar_valid && !ar_blocked;
-  assign divert     = i_ar_valid && ar_blocked && !wait_full;
+  always_comb begin
+    ar_next_has_wait = 1'b0;
+    for (int entry = 0; entry < ID_WAIT_DEPTH; entry++) begin
+      if (wait_valid_r[entry] && wait_entry_r[entry].id == i_ar_next_pass.id) begin
+        ar_next_has_wait = 1'b1;
+      end
+    end
+  end
+
+  assign ar_blocked      = pending_r[i_ar_pass.id[HOLD_W-1:0]] || wait_has_ar_id;
+  assign ar_next_blocked = pending_r[i_ar_next_pass.id[HOLD_W-1:0]] || ar_next_has_wait;
+  assign divert          = i_ar_valid && ar_blocked && !wait_full && !ar_cand_waiting;
+
+  // The next candidate is picked from the AR entry that heads the queue in the next cycle.
+  assign ar_ready = ar_pop ? i_ar_next_valid && !ar_next_blocked : i_ar_valid && !ar_blocked;
 
   // ROUND ROBIN PICK
+  // The pick loads the candidate register when it is empty or in the cycle its candidate
+  // leaves. The AW, wait buffer and maintenance sources do not show their next entry, so a
+  // source whose candidate issues in this cycle sits out this pick.
   logic        [SOURCES-1:0] source_ready;
   logic        [        1:0] rr_ptr_r;
+  logic        [        1:0] rr_ptr_pick;
   source_e                   pick_source;
   logic                      pick_valid;
   pass_t                     pick_pass;
   wait_entry_t               wait_pick_entry;
+  logic                      issue_from_wait;
+  logic                      issue_from_aw;
+  logic                      issue_from_maint;
 
   assign source_ready[SRC_AR]    = ar_ready;
-  assign source_ready[SRC_WAIT]  = |wait_ready;
-  assign source_ready[SRC_AW]    = i_aw_valid;
-  assign source_ready[SRC_MAINT] = i_maint_valid;
+  assign source_ready[SRC_WAIT]  = |wait_ready && !issue_from_wait;
+  assign source_ready[SRC_AW]    = i_aw_valid && !issue_from_aw;
+  assign source_ready[SRC_MAINT] = i_maint_valid && !issue_from_maint;
   assign pick_valid              = |source_ready;
   assign wait_pick_entry         = wait_entry_r[wait_pick_idx];
 
   always_comb begin
-    pick_source = source_e'(rr_ptr_r);
+    pick_source = source_e'(rr_ptr_pick);
     for (int offset = SOURCES - 1; offset >= 0; offset--) begin
-      if (source_ready[rr_ptr_r+2'(offset)]) pick_source = source_e'(rr_ptr_r + 2'(offset));
+      if (source_ready[rr_ptr_pick+2'(offset)]) pick_source = source_e'(rr_ptr_pick + 2'(offset));
     end
   end
 
   always_comb begin
     pick_pass = '0;
     unique case (pick_source)
-      SRC_AR:  pick_pass = i_ar_pass;
+      SRC_AR:  pick_pass = ar_pop ? i_ar_next_pass : i_ar_pass;
       SRC_WAIT: begin
         pick_pass.kind  = wait_pick_entry.error ? PASS_READ_ERR : PASS_READ;
         pick_pass.line  = wait_pick_entry.line;
@@ -175,14 +202,19 @@ module cml_req_issue
   end
 
   // CANDIDATE REGISTER
+  // The tracker answers for the candidate's line one cycle after the line is presented, so a
+  // candidate is checked only after a full cycle in the register.
   logic                 cand_valid_r;
   logic                 cand_valid_nxt;
+  logic                 cand_checked_r;
+  logic                 cand_load;
+  logic                 cand_leave;
   source_e              cand_source_r;
   logic    [WAIT_W-1:0] cand_wait_idx_r;
   pass_t                cand_pass_r;
 
   always_ff @(posedge i_clk) begin
-    if (odd_r && pick_valid) begin
+    if (cand_load) begin
       cand_source_r   <= pick_source;
       cand_wait_idx_r <= wait_pick_idx;
       cand_pass_r     <= pick_pass;
@@ -202,11 +234,12 @@ module cml_req_issue
   logic              mshr_hold;
   logic              credit_hold;
   logic              held;
+  logic              issue_early;
   logic              pass_issue;
   logic [BUSY_W-1:0] busy_count;
   set_t              cand_set;
 
-  assign check_cycle = !odd_r && cand_valid_r;
+  assign check_cycle = !odd_r && cand_valid_r && cand_checked_r;
   assign cand_set = line_set(cand_pass_r.line);
   assign is_read = cand_pass_r.kind inside {PASS_READ, PASS_READ_ERR};
   assign is_write = cand_pass_r.kind inside {PASS_WRITE, PASS_WRITE_ERR};
@@ -236,23 +269,32 @@ module cml_req_issue
                     || (32'(i_opq_free) < 2 * 32'(busy_count) + 3)
                     || (needs_b && !i_b_credit);
 
+  // The tracker answers arrive late, so they gate the issue last. Maintenance never uses them.
   assign held = set_hold || id_hold || mshr_hold || credit_hold;
-  assign pass_issue = check_cycle && i_slot_free && !held;
+  assign issue_early = check_cycle && i_slot_free && !set_hold && !id_hold && !credit_hold;
+  assign pass_issue = issue_early && !mshr_hold;
 
-  // A held candidate is dropped and the pointer moves past its source, so the next odd cycle
-  // gives the other sources their turn.
-  always_comb begin
-    if (odd_r) cand_valid_nxt = pick_valid;
-    else cand_valid_nxt = cand_valid_r && !pass_issue && !held;
-  end
+  // A held candidate is dropped and the pointer moves past its source, so the pick in the same
+  // cycle gives the other sources their turn.
+  assign cand_leave  = check_cycle && (pass_issue || held);
+  assign cand_load   = pick_valid && (!cand_valid_r || cand_leave);
+  assign rr_ptr_pick = cand_leave ? cand_source_r + 2'd1 : rr_ptr_r;
+  assign cand_valid_nxt = cand_load || (cand_valid_r && !cand_leave);
+  assign ar_cand_waiting = cand_valid_r && cand_source_r == SRC_AR && !check_cycle;
+  assign ar_pop = (pass_issue && cand_source_r == SRC_AR) || divert;
+  assign issue_from_wait = pass_issue && cand_source_r == SRC_WAIT;
+  assign issue_from_aw = pass_issue && cand_source_r == SRC_AW;
+  assign issue_from_maint = issue_early && cand_source_r == SRC_MAINT;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      cand_valid_r <= 1'b0;
-      rr_ptr_r     <= '0;
+      cand_valid_r   <= 1'b0;
+      cand_checked_r <= 1'b0;
+      rr_ptr_r       <= '0;
     end else begin
-      cand_valid_r <= cand_valid_nxt;
-      if (check_cycle && (pass_issue || held)) rr_ptr_r <= cand_source_r + 2'd1;
+      cand_valid_r   <= cand_valid_nxt;
+      cand_checked_r <= cand_valid_r && !cand_leave;
+      if (cand_leave) rr_ptr_r <= cand_source_r + 2'd1;
     end
   end
 
@@ -260,10 +302,10 @@ module cml_req_issue
   assign o_pass_valid      = pass_issue;
   assign o_pass            = cand_pass_r;
   assign o_mshr_check_line = cand_pass_r.line;
-  assign o_ar_pop          = (pass_issue && cand_source_r == SRC_AR) || divert;
-  assign o_aw_pop          = pass_issue && cand_source_r == SRC_AW;
-  assign o_maint_accept    = pass_issue && cand_source_r == SRC_MAINT;
-  assign wait_remove       = pass_issue && cand_source_r == SRC_WAIT;
+  assign o_ar_pop          = ar_pop;
+  assign o_aw_pop          = issue_from_aw;
+  assign o_maint_accept    = issue_from_maint;
+  assign wait_remove       = issue_from_wait;
 
   // WAIT BUFFER UPDATE
   always_comb begin
@@ -306,7 +348,14 @@ module cml_req_issue
 
   // Fields that the AR queue never sets for a read.
   logic unused_ar_fields;
-  assign unused_ar_fields = ^{i_ar_pass.way, i_ar_pass.wdb, i_ar_pass.full_line};
+  assign unused_ar_fields = ^{
+    i_ar_pass.way,
+    i_ar_pass.wdb,
+    i_ar_pass.full_line,
+    i_ar_next_pass.way,
+    i_ar_next_pass.wdb,
+    i_ar_next_pass.full_line
+  };
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -478,6 +527,11 @@ module cml_req_issue
     end
   end
 
+  // Candidate line of the previous cycle
+  line_addr_t cand_line_last_r;
+
+  always_ff @(posedge i_clk) cand_line_last_r <= cand_pass_r.line;
+
   // Maintenance request history
   logic       maint_waiting_r;
   maint_req_t maint_last_r;
@@ -539,8 +593,13 @@ module cml_req_issue
     !i_rst_n || !i_id_release_valid || pending_r[i_id_release_id[HOLD_W-1:0]]);
   a_ar_cand_is_head :
   assert property (@(posedge i_clk)
-    !i_rst_n || !(check_cycle && cand_source_r == SRC_AR)
+    !i_rst_n || !(cand_valid_r && cand_source_r == SRC_AR)
       || i_ar_valid && i_ar_pass == cand_pass_r);
+  a_ar_cand_kept :
+  assert property (@(posedge i_clk) !i_rst_n || !(ar_cand_waiting && o_ar_pop));
+  a_checked_line_stable :
+  assert property (@(posedge i_clk)
+    !i_rst_n || !cand_checked_r || cand_valid_r && cand_pass_r.line == cand_line_last_r);
   a_aw_cand_is_head :
   assert property (@(posedge i_clk)
     !i_rst_n || !(check_cycle && cand_source_r == SRC_AW)

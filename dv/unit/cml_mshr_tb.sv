@@ -461,6 +461,13 @@ module cml_mshr_tb;
 
   // COVERAGE COUNTS
   int cover_alloc;
+  bit check_known;  // a check answer is due this cycle
+  line_addr_t checked_line;
+  bit expected_merge_full;
+  bit expected_set_full;
+  int cover_check_alloc;  // set full only through an allocation in the compare cycle
+  int cover_check_attach;  // merge full only through an attach in the compare cycle
+  int cover_check_finish;  // full answer cleared by a tracker freed in the compare cycle
   int cover_attach;
   int cover_claimed_attach;  // attach at W while the tracker holds its set claim
   int cover_list_full_attach;
@@ -756,6 +763,8 @@ module cml_mshr_tb;
   task automatic check_outputs();
     int expected_alloc;
     int hit;
+    bit merge_full_before;
+    bit set_full_before;
     int queue_start;
     int pushes_start;
     logic [WAYS-1:0] mask;
@@ -778,13 +787,19 @@ module cml_mshr_tb;
            "CAM answer %0d way %0d, model %0d way %0d", cam_idx, cam_way, hit, model_way[hit]));
     end
     if (resv_mask != mask) fail($sformatf("reserved mask %h, model %h", resv_mask, mask));
+    // The check answer is registered: it is for the line of the previous cycle, against the
+    // model state after that cycle's updates.
+    if (check_known && check_merge_full != expected_merge_full) begin
+      fail($sformatf("merge full %0b for line %h, model %0b", check_merge_full, checked_line,
+                     expected_merge_full));
+    end
+    if (check_known && check_set_full != expected_set_full) begin
+      fail($sformatf("set full %0b for line %h, model %0b", check_set_full, checked_line,
+                     expected_set_full));
+    end
     hit = model_find_line(check_line);
-    if (check_merge_full != (hit >= 0 && model_count[hit] == MSHR_REQS)) begin
-      fail($sformatf("merge full %0b for line %h", check_merge_full, check_line));
-    end
-    if (check_set_full != (model_resv_mask(line_set(check_line)) == '1)) begin
-      fail($sformatf("set full %0b for line %h", check_set_full, check_line));
-    end
+    merge_full_before = hit >= 0 && model_count[hit] == MSHR_REQS;
+    set_full_before = model_resv_mask(line_set(check_line)) == '1;
     if (stream_valid) begin
       bit found;
       found = 1'b0;
@@ -1186,6 +1201,18 @@ module cml_mshr_tb;
         fail("error event missing after its fill beat");
       end
     end
+
+    // Expected check answer for the next cycle
+    hit = model_find_line(check_line);
+    checked_line = check_line;
+    expected_merge_full = hit >= 0 && model_count[hit] == MSHR_REQS;
+    expected_set_full = model_resv_mask(line_set(check_line)) == '1;
+    check_known = 1'b1;
+    if (expected_set_full && !set_full_before) cover_check_alloc++;
+    if (expected_merge_full && !merge_full_before) cover_check_attach++;
+    if (!expected_merge_full && merge_full_before || !expected_set_full && set_full_before) begin
+      cover_check_finish++;
+    end
   endtask
 
   // OUTPUTS DURING RESET
@@ -1214,6 +1241,7 @@ module cml_mshr_tb;
   // RESET SEQUENCE
   task automatic run_reset();
     rst_n = 1'b0;
+    check_known = 1'b0;
     reset_models();
     for (int n = 0; n < RESET_CYCLES; n++) begin
       @(negedge clk);
@@ -1255,6 +1283,9 @@ module cml_mshr_tb;
     missing = "";
     if (cover_alloc < 500) missing = {missing, " allocations"};
     if (cover_attach < 200) missing = {missing, " attaches"};
+    if (cover_check_alloc == 0) missing = {missing, " check-after-allocation"};
+    if (cover_check_attach == 0) missing = {missing, " check-after-attach"};
+    if (cover_check_finish == 0) missing = {missing, " check-after-free"};
     if (cover_list_full_attach == 0) missing = {missing, " full-list"};
     if (cover_claimed_attach == 0) missing = {missing, " attach-while-claimed"};
     if (cover_merge_hold == 0) missing = {missing, " merge-full-hold"};

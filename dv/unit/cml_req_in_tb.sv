@@ -1023,7 +1023,8 @@ module cml_req_in_tb;
     rotate_answers = 1'b0;
   endtask
 
-  // Idle slice: a read accepted in cycle 0 must issue by cycle 3.
+  // Idle slice: a read accepted in cycle 0 must issue by cycle 4. The candidate spends one
+  // cycle in its register before the registered tracker answer for its line is known.
   task automatic test_latency();
     for (int trial = 0; trial < 4; trial++) begin
       axi_req_t    request;
@@ -1039,7 +1040,7 @@ module cml_req_in_tb;
         @(negedge clk);
         if (cycle - accepted > 10) fail("idle read never issued");
       end
-      if (pass_log[start].cycle - accepted > 3) begin
+      if (pass_log[start].cycle - accepted > 4) begin
         fail($sformatf("idle read issued %0d cycles after AR", pass_log[start].cycle - accepted));
       end
       wait_done("latency", 200);
