@@ -173,6 +173,20 @@ module cml_mshr_formal
 
   assume property (@(posedge i_clk) started_r || !i_rst_n);
 
+  // ISSUE CHECK
+  // The check answer is registered, so a line may issue only after it has been on the check
+  // port for the whole previous cycle. The line may change in any cycle.
+  line_addr_t check_line_r;
+  logic       check_known_r;
+  logic       check_line_kept;
+
+  always_ff @(posedge i_clk) begin
+    check_line_r  <= check_line;
+    check_known_r <= i_rst_n;
+  end
+
+  assign check_line_kept = check_known_r && check_line_r == check_line;
+
   // PIPELINE MODEL
   // Passes start in even cycles, on a set with no pass in flight and no completion streaming.
   // The CAM is read at T1, and the pass allocates or attaches at its W. A long pass closes the
@@ -217,7 +231,7 @@ module cml_mshr_formal
   assign check_line = issue_line;
   assign credit_hold = !(i_issue_write && i_issue_full) && 32'(free_count) < 32'(busy_count) + 1;
   assign issue_ok = i_issue && !odd_r && !long_hold && !set_hold && !credit_hold &&
-      !check_merge_full && !check_set_full;
+      check_line_kept && !check_merge_full && !check_set_full;
 
   always_comb begin
     issue_req                  = '0;
@@ -424,6 +438,35 @@ module cml_mshr_formal
   l_flights :
   assert property (@(posedge i_clk) !i_rst_n || !flight_bad);
 
+  // Check answer against the trackers
+  // Whatever line was on the port in the previous cycle, the answer is its compare against
+  // the present trackers. Induction needs this for lines that changed as well.
+  logic            last_merge_full;
+  logic            last_set_full;
+  logic            present_merge_full;
+  logic [WAYS-1:0] last_ways;
+
+  always_comb begin
+    last_merge_full    = 1'b0;
+    present_merge_full = 1'b0;
+    last_ways          = '0;
+    for (int e = 0; e < TRACKERS; e++) begin
+      if (u_dut.valid_r[e] && u_dut.count_r[e] == 3'(MSHR_REQS)) begin
+        if (u_dut.line_r[e] == check_line_r) last_merge_full = 1'b1;
+        if (u_dut.line_r[e] == check_line) present_merge_full = 1'b1;
+      end
+      if (u_dut.valid_r[e] && line_set(u_dut.line_r[e]) == line_set(check_line_r)) begin
+        last_ways[u_dut.way_r[e]] = 1'b1;
+      end
+    end
+    last_set_full = &last_ways;
+  end
+
+  l_check_answer :
+  assert property (@(posedge i_clk)
+    !i_rst_n || !check_known_r ||
+    (check_merge_full == last_merge_full && check_set_full == last_set_full));
+
   // REACHABILITY
   logic [TRACKERS-1:0] freed_r;  // the tracker has been freed since reset
   logic                fill_fire;
@@ -438,15 +481,22 @@ module cml_mshr_formal
 
   assign fill_fire = fill_valid && i_fill_ready;
 
+  // Compare of the check cycle's line in the cycle before, to show the folded attach
+  logic merge_full_before_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) freed_r <= '0;
     else freed_r <= freed_r | (u_dut.valid_r & ~u_dut.valid_nxt);
+    merge_full_before_r <= present_merge_full;
   end
 
   c_attach :
   cover property (@(posedge i_clk) i_rst_n && attach_valid);
   c_list_full :
   cover property (@(posedge i_clk) i_rst_n && check_merge_full);
+  c_check_sees_attach :
+  cover property (@(posedge i_clk)
+    i_rst_n && check_line_kept && check_merge_full && !merge_full_before_r);
   c_fill_beat :
   cover property (@(posedge i_clk) i_rst_n && fill_fire);
   c_fill_waits_for_vop :
