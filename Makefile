@@ -15,8 +15,8 @@ export OBJCACHE := ccache
 export CCACHE_DIR := $(abspath $(BUILD))/ccache
 endif
 
-.PHONY: all lint test elab coverage formal mutants bank_full model synth mc_synth pnr pnr_budgets pnr_status \
-	netlist clean
+.PHONY: all lint test elab coverage formal mutants bank_full model synth mc_synth pnr mc_pnr pnr_budgets \
+	mc_pnr_budgets pnr_status netlist clean
 
 all: lint test elab
 
@@ -82,30 +82,52 @@ coverage:
 model:
 	bash dv/model/run.sh
 
-# SYNTHESIS OF THE FULL BUILD
+# SYNTHESIS OF EVERY BLOCK
+# The 2 MiB slice and the memory controller. Both run even when the first fails.
 synth:
-	bash scripts/synth.sh $(BUILD)/synth
+	@failed=0; \
+	bash scripts/synth.sh $(BUILD)/synth || failed=1; \
+	bash scripts/mc_synth.sh $(BUILD)/mc_synth || failed=1; \
+	if [ $$failed -ne 0 ]; then echo "synth FAIL"; exit 1; fi; \
+	echo "synth PASS"
 
 # SYNTHESIS OF THE MEMORY CONTROLLER
 mc_synth:
 	bash scripts/mc_synth.sh $(BUILD)/mc_synth
 
-# LAYOUT OF THE 256 KIB BUILD, UNIT BY UNIT
-# UNITS names the units to lay out. Without it every unit that has no passing
-# row for its present sources in syn/pnr_results.tsv is laid out.
+# LAYOUT OF EVERY BLOCK, UNIT BY UNIT
+# The 256 KiB slice with its assembly, then the memory controller's units.
+# UNITS names the units to lay out, of either block. Without it every unit
+# that has no passing row for its present sources in its block's results
+# file (syn/pnr_results.tsv, syn/mc/pnr_results.tsv) is laid out.
 UNITS ?=
 pnr:
-	UNITS="$(UNITS)" bash scripts/pnr.sh $(BUILD)/pnr
+	@failed=0; \
+	UNITS="$(UNITS)" bash scripts/pnr.sh $(BUILD)/pnr slice || failed=1; \
+	UNITS="$(UNITS)" bash scripts/pnr.sh $(BUILD)/mc_pnr mc || failed=1; \
+	exit $$failed
+
+# LAYOUT OF THE MEMORY CONTROLLER ALONE
+mc_pnr:
+	UNITS="$(UNITS)" bash scripts/pnr.sh $(BUILD)/mc_pnr mc
 
 # PORT BUDGETS BETWEEN UNITS
 # Synthesizes each unit of the 256 KiB build and writes the maximum port delays of
-# syn/units/*_ports.tcl, which every layout of a unit reads.
+# syn/units/*_ports.tcl, which every layout of a unit reads. mc_pnr_budgets does
+# the same for the memory controller's units in syn/mc/units, PNR_BUDGET_JOBS
+# units at a time.
 pnr_budgets:
-	bash scripts/pnr_budgets.sh $(BUILD)/pnr_budgets
+	bash scripts/pnr_budgets.sh $(BUILD)/pnr_budgets slice
+
+mc_pnr_budgets:
+	bash scripts/pnr_budgets.sh $(BUILD)/mc_pnr_budgets mc
 
 # STATE OF THE COMMITTED LAYOUT RESULTS
 pnr_status:
-	python3 scripts/pnr_report.py status .
+	@failed=0; \
+	python3 scripts/pnr_report.py status . || failed=1; \
+	python3 scripts/pnr_report.py --block mc status . || failed=1; \
+	exit $$failed
 
 # GATE-LEVEL TESTS OF THE 256 KIB BUILD AND THE MEMORY CONTROLLER
 # The controller's netlist is the one of make mc_synth, made first when it is missing or

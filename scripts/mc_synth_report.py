@@ -7,6 +7,8 @@ from synth_report import liberty_areas, read_stat
 
 CLOCK_PS = 2500.0
 TOP = "cml_mc"
+UNITS = ("cml_mc_host", "cml_mc_rdq", "cml_mc_wrq", "cml_mc_sched", "cml_mc_dfi", "cml_mc_csr",
+         "cml_mc_scrub", "cml_mc_clear_merge")
 
 
 def main():
@@ -56,6 +58,9 @@ def main():
         units[base][2] += macros
     if unknown:
         problems.append(f"cells without a Liberty area: {', '.join(sorted(unknown))}")
+    for unit in UNITS:
+        if unit not in units:
+            problems.append(f"no {unit} hierarchy under {TOP}")
     print(f"{'unit':<28} {'instances':>9} {'cells um2':>12} {'macros um2':>12}")
     for unit, (count, cells, macros) in sorted(units.items()):
         print(f"{unit:<28} {count:>9} {cells:>12.1f} {macros:>12.1f}")
@@ -64,6 +69,14 @@ def main():
     # TIMING
     with open(options.timing, encoding="utf-8") as handle:
         report = handle.read()
+    # Every path must be captured one period after launch, so that the slack is
+    # that of the stated clock.
+    edges = {float(edge) for edge in
+             re.findall(r"^\s*([-0-9.]+)\s+[-0-9.]+\s+clock core_clock \(rise edge\)$", report, re.M)}
+    if not edges:
+        problems.append(f"no clock edge of core_clock in {options.timing}")
+    elif edges != {0.0, CLOCK_PS}:
+        problems.append(f"clock edges {sorted(edges)} ps, not 0 and {CLOCK_PS:.0f} ps")
     slack = re.search(r"^worst slack max (\S+)$", report, re.M)
     tns = re.search(r"^tns max (\S+)$", report, re.M)
     if not slack or not tns:

@@ -3,14 +3,38 @@ set -euo pipefail
 
 repo=$(cd "$(dirname "$0")/.." && pwd)
 work=$(realpath -m "${1:-build/pnr}")
-report=$repo/scripts/pnr_report.py
+block=${2:-slice}
 jobs=${PNR_JOBS:-1}            # units laid out at once
 routes=${PNR_ROUTES:-1}        # units in detailed route at once, up to 10 GB each
 assembly=${PNR_ASSEMBLY:-1}    # 0 stops after the units
 : "${FLOW_HOME:?FLOW_HOME must point at the OpenROAD flow scripts}"
 command -v flock > /dev/null || { echo "pnr: flock not found"; exit 1; }
-# Longest first, so that the last units to finish are short ones
-all_units="cml_data cml_mshr cml_req_in cml_tag_pipe cml_wbq cml_csr cml_blp"
+
+# BLOCK
+# Units longest first, so that the last units to finish are short ones. The
+# assembly is built for the slice only.
+slice_units="cml_data cml_mshr cml_req_in cml_tag_pipe cml_wbq cml_csr cml_blp"
+mc_units="cml_mc_wrq cml_mc_rdq cml_mc_sched cml_mc_dfi cml_mc_host cml_mc_csr cml_mc_scrub
+          cml_mc_clear_merge"
+case $block in
+  slice)
+    name=pnr
+    all_units=$slice_units
+    config=("DESIGN_CONFIG=$repo/syn/config.mk" CML_SIZE=layout)
+    ;;
+  mc)
+    name=mc_pnr
+    all_units=$mc_units
+    config=("DESIGN_CONFIG=$repo/syn/mc/config.mk")
+    ;;
+  *)
+    echo "pnr: unknown block $block"
+    exit 1
+    ;;
+esac
+report() {
+  python3 "$repo/scripts/pnr_report.py" --block "$block" "$@"
+}
 
 # Yosys abc hangs with a long TMPDIR or a dumb terminal
 export TMPDIR=/tmp
@@ -18,12 +42,20 @@ export TERM=${TERM:-xterm}
 [ "$TERM" = dumb ] && export TERM=xterm
 
 # UNITS TO LAY OUT
-# Units named in UNITS (or PNR_UNITS) are laid out even when syn/pnr_results.tsv
-# holds a passing row for their present sources. Otherwise every unit without
-# such a row is laid out.
-passed=$(python3 "$report" passed "$repo")
-units=${UNITS:-${PNR_UNITS:-}}
-if [ -z "$units" ]; then
+# Units of this block named in UNITS (or PNR_UNITS) are laid out even when the
+# block's results file holds a passing row for their present sources, and a
+# name of the other block is left to that block's run. Without UNITS every
+# unit without such a row is laid out.
+passed=$(report passed "$repo")
+requested=${UNITS:-${PNR_UNITS:-}}
+units=
+for unit in $requested; do
+  grep -qw -- "$unit" <<< "$slice_units $mc_units" || { echo "pnr: unknown unit $unit"; exit 1; }
+  if grep -qw -- "$unit" <<< "$all_units"; then
+    units="$units $unit"
+  fi
+done
+if [ -z "$requested" ]; then
   for unit in $all_units; do
     if grep -qx "$unit" <<< "$passed"; then
       echo "pnr: $unit passed with its present sources, not laid out again"
@@ -32,13 +64,9 @@ if [ -z "$units" ]; then
     fi
   done
 fi
-for unit in $units; do
-  grep -qw -- "$unit" <<< "$all_units" || { echo "pnr: unknown unit $unit"; exit 1; }
-done
 
 flow() {
-  make -f "$FLOW_HOME/Makefile" "DESIGN_CONFIG=$repo/syn/config.mk" CML_SIZE=layout \
-    "NUM_CORES=${NUM_CORES:-4}" "$@"
+  make -f "$FLOW_HOME/Makefile" "${config[@]}" "NUM_CORES=${NUM_CORES:-4}" "$@"
 }
 
 # ROUTE SLOTS
@@ -63,17 +91,17 @@ take_route_slot() {
 # where the assembly of a later run finds them.
 record() {
   local unit=$1
-  flock "$work/.results" python3 "$report" units "$repo" "$work" "$unit" \
+  flock "$work/.results" python3 "$repo/scripts/pnr_report.py" --block "$block" units "$repo" "$work" "$unit" \
     > "$work/$unit/report.txt" 2>&1 || true
   grep "^FAIL $unit" "$work/$unit/report.txt" || true
-  if ! grep -qx "$unit" <<< "$(python3 "$report" passed "$repo")"; then
+  if ! grep -qx "$unit" <<< "$(report passed "$repo")"; then
     echo "pnr: $unit fails"
     return 0
   fi
   if flow "WORK_HOME=$work/$unit" "CML_UNIT=$unit" generate_abstract \
     > "$work/$unit/abstract.log" 2>&1 &&
-    python3 "$report" export "$repo" "$unit" "$work/$unit/results/asap7/${unit}_layout/base"; then
-    echo "pnr: $unit passes, abstract and timing models written to syn/pnr_results"
+    report export "$repo" "$unit" "$work/$unit/results/asap7/${unit}_layout/base"; then
+    echo "pnr: $unit passes, abstract and timing models kept beside its row"
   else
     echo "pnr: $unit passes, but its abstract failed, see $work/$unit/abstract.log"
   fi
@@ -88,7 +116,7 @@ lay_out() {
   local orfs=(flow "WORK_HOME=$work/$unit" "CML_UNIT=$unit")
   rm -rf "${work:?}/$unit"
   mkdir -p "$work/$unit"
-  python3 "$report" hash "$repo" "$unit" > "$work/$unit/sources.txt"
+  report hash "$repo" "$unit" > "$work/$unit/sources.txt"
   echo "pnr: $unit started $(date +%T) in $work/$unit"
   if ! "${orfs[@]}" grt > "$work/$unit/flow.log" 2>&1; then
     echo "pnr: $unit stopped before detailed route $(date +%T), see $work/$unit/flow.log"
@@ -124,11 +152,18 @@ if [ -n "$units" ]; then
   wait
 fi
 status=0
-python3 "$report" status "$repo" || status=$?
+report status "$repo" || status=$?
 if [ "$status" -ne 0 ]; then
-  echo "pnr: assembly not run, because not every unit has a passing row for its present sources"
-  echo "pnr FAIL"
+  if [ "$block" = slice ]; then
+    echo "pnr: assembly not run, because not every unit has a passing row for its present sources"
+  fi
+  echo "$name FAIL"
   exit 1
+fi
+if [ "$block" = mc ]; then
+  echo "pnr: every unit of the controller passes, no assembly is built for it"
+  echo "$name PASS"
+  exit 0
 fi
 if [ "$assembly" = 0 ]; then
   echo "pnr: assembly not run (PNR_ASSEMBLY=0)"
@@ -146,11 +181,11 @@ rm -rf "$top"
 for unit in $all_units; do
   to=$top/results/asap7/cml_llc_layout_$unit/base
   mkdir -p "$to"
-  python3 "$report" unpack "$repo" "$unit" "$to" ||
+  report unpack "$repo" "$unit" "$to" ||
     { echo "pnr: no current abstract of $unit in syn/pnr_results"; echo "pnr FAIL"; exit 1; }
   cp "$to/${unit}_WC.lib" "$to/${unit}_typ.lib"
   gds=$work/$unit/results/asap7/${unit}_layout/base/6_final.gds
-  if [ -f "$gds" ] && [ "$(cat "$work/$unit/sources.txt")" = "$(python3 "$report" hash "$repo" "$unit")" ]; then
+  if [ -f "$gds" ] && [ "$(cat "$work/$unit/sources.txt")" = "$(report hash "$repo" "$unit")" ]; then
     cp "$gds" "$to/6_final.gds"
   else
     echo "pnr: $unit laid out in an earlier run, its GDS is left out of the merge"
@@ -171,7 +206,7 @@ if [ "$assembled" = 1 ]; then
 else
   echo "pnr: assembly stopped $(date +%T), see $top/flow.log"
 fi
-if python3 "$report" assembly "$work"; then
+if report assembly "$work"; then
   echo "pnr PASS"
 else
   echo "pnr FAIL"

@@ -34,8 +34,37 @@ FLOW_FILES = (
     "syn/post_cts.tcl",
     "scripts/pnr_signoff.tcl",
 )
-RESULTS = "syn/pnr_results.tsv"
-BLOCK_FOLDER = "syn/pnr_results"
+MC_UNITS = ("cml_mc_host", "cml_mc_rdq", "cml_mc_wrq", "cml_mc_sched", "cml_mc_dfi", "cml_mc_csr",
+            "cml_mc_scrub", "cml_mc_clear_merge")
+MC_FLOW_FILES = (
+    "syn/mc/config.mk",
+    "syn/mc/constraints.sdc",
+) + FLOW_FILES[2:]
+
+# BLOCKS
+# Each block lays out its units from its own file list, config and SDC, and
+# keeps its rows and abstracts apart from the other block's.
+BLOCKS = {
+    "slice": {
+        "units": UNITS,
+        "file_list": "rtl/cml_llc.f",
+        "flow_files": FLOW_FILES,
+        "unit_folder": "syn/units",
+        "results": "syn/pnr_results.tsv",
+        "block_folder": "syn/pnr_results",
+    },
+    "mc": {
+        "units": MC_UNITS,
+        "file_list": "rtl/cml_mc.f",
+        "flow_files": MC_FLOW_FILES,
+        "unit_folder": "syn/mc/units",
+        "results": "syn/mc/pnr_results.tsv",
+        "block_folder": "syn/mc/pnr_results",
+    },
+}
+BLOCK = BLOCKS["slice"]
+RESULTS = BLOCK["results"]
+BLOCK_FOLDER = BLOCK["block_folder"]
 GENERATOR = "make pnr (scripts/pnr.sh, scripts/pnr_report.py export)"
 COLUMNS = (
     "unit", "sources", "result", "stage",
@@ -54,7 +83,7 @@ RESULTS_HEADER = (
 def rtl_files(repo):
     """Module or package name to RTL file, from the file list of the build."""
     files = {}
-    for line in (repo / "rtl" / "cml_llc.f").read_text().splitlines():
+    for line in (repo / BLOCK["file_list"]).read_text().splitlines():
         line = line.strip()
         if line and not line.startswith(("+", "-", "//")):
             files[Path(line).stem] = repo / line
@@ -65,7 +94,7 @@ def unit_sources(repo, unit):
     """Every file that the unit's layout reads, RTL found by the names it uses."""
     files = rtl_files(repo)
     if unit not in files:
-        raise SystemExit(f"pnr: {unit} is not in rtl/cml_llc.f")
+        raise SystemExit(f"pnr: {unit} is not in {BLOCK['file_list']}")
     names = {unit}
     pending = [unit]
     while pending:
@@ -76,9 +105,10 @@ def unit_sources(repo, unit):
                 names.add(name)
                 pending.append(name)
     paths = sorted(files[name].relative_to(repo).as_posix() for name in names)
-    own = sorted(f"syn/units/{path.name}" for path in (repo / "syn" / "units").iterdir()
+    folder = BLOCK["unit_folder"]
+    own = sorted(f"{folder}/{path.name}" for path in (repo / folder).iterdir()
                  if path.name.startswith((f"{unit}.", f"{unit}_")))
-    return paths + list(FLOW_FILES) + own
+    return paths + list(BLOCK["flow_files"]) + own
 
 
 def sources_hash(repo, unit):
@@ -109,7 +139,7 @@ def read_results(repo):
 
 def write_results(repo, rows):
     lines = [RESULTS_HEADER.rstrip("\n"), "\t".join(COLUMNS)]
-    for unit in UNITS:
+    for unit in BLOCK["units"]:
         if unit in rows:
             lines.append("\t".join(rows[unit][column] for column in COLUMNS))
     (repo / RESULTS).write_text("\n".join(lines) + "\n")
@@ -291,17 +321,17 @@ def command_hash(options):
 def command_passed(options):
     """Units with a passing row that is not stale."""
     rows = read_results(options.repo)
-    for unit in UNITS:
+    for unit in BLOCK["units"]:
         if unit in rows and row_state(options.repo, rows[unit]) == "pass":
             print(unit)
     return 0
 
 
 def command_status(options):
-    """Every committed row and its state; passes only when all seven units pass."""
+    """Every committed row and its state; passes only when every unit of the block passes."""
     rows = read_results(options.repo)
-    missing = [unit for unit in UNITS if unit not in rows]
-    shown = [rows[unit] for unit in UNITS if unit in rows]
+    missing = [unit for unit in BLOCK["units"] if unit not in rows]
+    shown = [rows[unit] for unit in BLOCK["units"] if unit in rows]
     states = [row_state(options.repo, row) for row in shown]
     if shown:
         print_rows(shown, states)
@@ -416,11 +446,14 @@ def command_assembly(options):
 
 
 def main():
+    global BLOCK, RESULTS, BLOCK_FOLDER
     parser = argparse.ArgumentParser(description="Sign-off figures of the per-unit layouts.")
+    parser.add_argument("--block", choices=sorted(BLOCKS), default="slice",
+                        help="the slice or the memory controller (mc)")
     commands = parser.add_subparsers(dest="command", required=True)
     hash_parser = commands.add_parser("hash", help="hash of the files a unit's layout reads")
     hash_parser.add_argument("repo", type=Path)
-    hash_parser.add_argument("unit", choices=UNITS)
+    hash_parser.add_argument("unit", choices=UNITS + MC_UNITS)
     hash_parser.set_defaults(run=command_hash)
     passed_parser = commands.add_parser("passed", help="units with a passing row that is current")
     passed_parser.add_argument("repo", type=Path)
@@ -431,22 +464,31 @@ def main():
     units_parser = commands.add_parser("units", help="record the units laid out in a run")
     units_parser.add_argument("repo", type=Path)
     units_parser.add_argument("work", type=Path, help="folder holding one flow folder per unit")
-    units_parser.add_argument("units", nargs="+", choices=UNITS)
+    units_parser.add_argument("units", nargs="+", choices=UNITS + MC_UNITS)
     units_parser.set_defaults(run=command_units)
     export_parser = commands.add_parser("export", help="keep a passing unit's abstract")
     export_parser.add_argument("repo", type=Path)
-    export_parser.add_argument("unit", choices=UNITS)
+    export_parser.add_argument("unit", choices=UNITS + MC_UNITS)
     export_parser.add_argument("results", type=Path, help="the unit's flow results folder")
     export_parser.set_defaults(run=command_export)
     unpack_parser = commands.add_parser("unpack", help="write a unit's kept abstract")
     unpack_parser.add_argument("repo", type=Path)
-    unpack_parser.add_argument("unit", choices=UNITS)
+    unpack_parser.add_argument("unit", choices=UNITS + MC_UNITS)
     unpack_parser.add_argument("folder", type=Path)
     unpack_parser.set_defaults(run=command_unpack)
     assembly_parser = commands.add_parser("assembly", help="figures of the assembled slice")
     assembly_parser.add_argument("work", type=Path)
     assembly_parser.set_defaults(run=command_assembly)
     options = parser.parse_args()
+    BLOCK = BLOCKS[options.block]
+    RESULTS = BLOCK["results"]
+    BLOCK_FOLDER = BLOCK["block_folder"]
+    named = [options.unit] if hasattr(options, "unit") else getattr(options, "units", [])
+    for unit in named:
+        if unit not in BLOCK["units"]:
+            parser.error(f"{unit} is not a unit of the {options.block} block")
+    if options.command == "assembly" and options.block != "slice":
+        parser.error("the assembly is built for the slice only")
     return options.run(options)
 
 

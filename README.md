@@ -88,8 +88,10 @@ The tools are Verilator 5, slang, Yosys with the `read_slang` frontend, SymbiYos
 Yices and ABC, and Python 3. Synthesis and layout also need the OpenROAD flow scripts with the
 ASAP7 platform, found through `FLOW_HOME`, the netlist test needs Icarus Verilog 13,
 and the protocol models need `rumur`. Every command runs from the repository root and writes only under
-`build/`, except `make pnr`, which also records its results in `syn/pnr_results.tsv` and
-`syn/pnr_results/`, and `make pnr_budgets`, which writes the port budgets in `syn/units/`.
+`build/`, except `make pnr` and `make mc_pnr`, which also record their results in
+`syn/pnr_results.tsv`, `syn/mc/pnr_results.tsv` and the folders beside them, and
+`make pnr_budgets` and `make mc_pnr_budgets`, which write the port budgets in `syn/units/` and
+`syn/mc/units/`.
 
 The test command is `make lint test elab`. CI runs it through `bash .ci/run`, and then runs
 `make coverage mutants` and `make formal`.
@@ -104,11 +106,13 @@ The test command is `make lint test elab`. CI runs it through `bash .ci/run`, an
 | `make formal` | Runs every task of every `dv/formal/*.sby` in parallel, each within 300 s, and fails on anything but a proof or a reached cover. |
 | `make bank_full` | The bank-parallelism test on the 2 MiB build with die-model peers and every victim checked, within a limit of 3,600 s (16 minutes on a machine running CI beside it, not part of CI). |
 | `make bank_rates` | The bank figure with die-model and with random peers at several peer write rates and at the highest rate with no full controller queue (about 30 minutes on 3 jobs, not part of CI). |
-| `make synth` | OpenROAD flow synthesis of the 2 MiB build, slow-corner timing before placement, and the area share of the tracker, hash and search logic. |
-| `make mc_synth` | OpenROAD flow synthesis of the memory controller, slow-corner timing before placement and the area of each unit (not part of CI). |
-| `make pnr` | OpenROAD flow layout of the 256 KiB build, unit by unit, at both corners, a check of every unit's routing, DRC and slack, and the assembly of the slice from the kept abstracts of the units once all of them pass (not part of CI). `UNITS` names the units to lay out, by default those without a passing row for their present files in `syn/pnr_results.tsv`. `PNR_JOBS` units run at once and `PNR_ROUTES` of them in detailed route (default one each), with `NUM_CORES` threads per unit. |
+| `make synth` | OpenROAD flow synthesis of the 2 MiB build, slow-corner timing before placement, and the area share of the tracker, hash and search logic, then `make mc_synth`. Fails when either fails. |
+| `make mc_synth` | OpenROAD flow synthesis of the memory controller, slow-corner timing before placement and the area of each unit (not part of CI). Fails on negative setup slack, on a path not timed at the 2,500 ps period and on a missing unit. |
+| `make pnr` | OpenROAD flow layout of the 256 KiB build, unit by unit, at both corners, a check of every unit's routing, DRC and slack, and the assembly of the slice from the kept abstracts of the units once all of them pass (not part of CI). `UNITS` names the units to lay out, by default those without a passing row for their present files in `syn/pnr_results.tsv`. `PNR_JOBS` units run at once and `PNR_ROUTES` of them in detailed route (default one each), with `NUM_CORES` threads per unit. The memory controller's units follow (`make mc_pnr`), and the target fails when either block fails. |
+| `make mc_pnr` | The memory controller's part of `make pnr`: its units, unit by unit, with their rows in `syn/mc/pnr_results.tsv` (not part of CI). `UNITS`, `PNR_JOBS`, `PNR_ROUTES` and `NUM_CORES` as for `make pnr`. |
 | `make pnr_budgets` | Synthesizes each unit of the 256 KiB build and writes the maximum delays of the ports between units into `syn/units/` (not part of CI). |
-| `make pnr_status` | Prints each row of `syn/pnr_results.tsv` and whether it is stale. |
+| `make mc_pnr_budgets` | The same for the memory controller's units, into `syn/mc/units/`, `PNR_BUDGET_JOBS` units at a time (not part of CI). |
+| `make pnr_status` | Prints each row of `syn/pnr_results.tsv` and `syn/mc/pnr_results.tsv` and whether it is stale. |
 | `make netlist` | Runs one directed test in Icarus from X on the synthesized netlist of the 256 KiB build and on that of the memory controller, and fails when either test fails or cannot run (not part of CI, see below). |
 | `make model` | The Murphi protocol models of the slice and the memory controller (not part of CI). |
 | `make clean` | Removes `build/`. |
@@ -450,6 +454,62 @@ The `cml_mshr` run is its first complete one with these settings. The miss sits 
 between units, and it follows the budget of the tracker check, which the port-budget row of the
 known issues names as tight. The fix we propose is a register on the check in the RTL, not a
 wider budget.
+
+#### Memory controller
+
+`make pnr` also lays out the memory controller unit by unit, with the slice's rules, through
+`scripts/pnr.sh` and `scripts/pnr_report.py` run for the block `mc`. Every run reads
+`syn/mc/config.mk` with `CML_UNIT` naming the unit and the define `CML_MC_LAYOUT_BUILD`, the
+source list `rtl/cml_mc.f` and `syn/mc/constraints.sdc`, which sets the port delays through the
+slice's `syn/io_budget.tcl`. The reference pin, the clock pin, the buffer limit and the sign-off
+script are the slice's files, because nothing in them differs for the controller. Each unit's
+own settings and port budgets are in `syn/mc/units`, and its row in `syn/mc/pnr_results.tsv`
+with the same columns, hash rule and kept abstracts (`syn/mc/pnr_results/`) as the slice's.
+The host and DFI units, which `cml_mc` instantiates once per subchannel, are laid out once with
+`SUBCH_ID` 0. The other value changes only a constant compare in the host and a select of the
+device mark in the DFI unit. No assembly is built for the controller, so the paths between its
+units are checked by the port budgets only.
+
+The units and their cells as synthesized alone by the flow (`make mc_pnr_budgets`, Yosys
+statistics, macros apart):
+
+| unit | cells | RAM tiles | past 40,000 cells |
+|---|---|---|---|
+| `cml_mc_wrq` | 135,883 | 24 | yes |
+| `cml_mc_sched` | 41,429 | 0 | yes |
+| `cml_mc_dfi` | 40,426 | 0 | yes |
+| `cml_mc_rdq` | 40,260 | 0 | yes |
+| `cml_mc_host` | 22,552 | 12 | no |
+| `cml_mc_csr` | 17,827 | 0 | no |
+| `cml_mc_scrub` | 7,045 | 0 | no |
+| `cml_mc_clear_merge` | 92 | 0 | no |
+
+The define `CML_MC_LAYOUT_BUILD` is meant to select queues of 16 entries for the write and read
+queues, which keeps every kind of their logic. The RTL does not use it yet, so the write and
+read queues are still laid out at full size. The scheduler and the DFI unit have no size
+parameter that leaves their per-bank timers, refresh management or ECC whole, and they pass
+the limit by 3.6% and 1.1%.
+
+The budget generator takes the top module's own logic between units (the write queue look-up
+from the host and the scrub, the read beats to the scrub) as 50 ps on the path. On the present
+RTL it finds no budget that fits: every unit's delay would have to shrink to 0.69 of its
+synthesized value, on the path from the write queue's pick through the scheduler's bank events
+and back, which is the path that misses in `make mc_synth`. The budget files are written with
+that factor, so a unit on the path cannot pass its checks until the RTL is fixed.
+
+What was run, with 2 threads:
+
+| unit | stage reached | WC setup | WC hold | BC setup | BC hold | router DRC | unrouted nets | result |
+|---|---|---|---|---|---|---|---|---|
+| `cml_mc_clear_merge` | signed off, 114 cells | +965.5 ps | +36.6 ps | +1,099.2 ps | +29.3 ps | 0 | 0 | passes, 2.3 minutes |
+| `cml_mc_scrub` | placement | +429.5 ps after placement | | | | | | not routed |
+| `cml_mc_csr` | placement | +142.9 ps after placement | | | | | | not routed |
+| `cml_mc_host` | placement | -31.9 ps after placement | | | | | | not routed |
+| the others | not started | | | | | | | |
+
+The slack after placement is the flow's own report with an ideal clock and placement
+parasitics, not part of the `make pnr` report. The units are laid out two at a time with four
+threads each by `make mc_pnr PNR_JOBS=2 NUM_CORES=4`.
 
 ## DDR5 memory controller
 
