@@ -617,6 +617,11 @@ Intake and merging
 - A write to a line that has an unissued entry merges into it. Otherwise it takes the lowest
   free entry. An entry that issues in the cycle the write is taken no longer merges, and the
   write gets a new entry. There is at most one unissued entry per line.
+- The scheduler's issue arrives late in the cycle, so the merge and the new entry are both
+  prepared without it, and the issue only decides between them at the end. Every write taken
+  loads the lowest free entry's address, mask, poison, row flags and age state, even when it
+  merges, because a free entry's state is never read. Only its held and newest flags, its merge
+  read flag and the counts wait for the issue.
 - A look-up in the cycle a write is taken does not see that write.
 - A scrub write-back on ``i_wb_valid`` and ``i_wb_req`` is taken (``o_wb_ready``) only in a
   cycle with ``i_wr_valid`` low, an entry free, at most one line in front of the RAM and no
@@ -645,6 +650,8 @@ Every use of the RAM port goes through a fixed priority. A host write or a landi
 read-modify-write data is pushed into a four-line queue in front of the port. A line that keeps
 bytes of the row takes a read and, in the next cycle, the write of the merged line. When a write
 data read takes that second cycle, the merged line is kept in the queue and written later.
+Each slot of the queue has its own live flag, so the per-entry flags of lines waiting in front
+of the RAM are a decode of the four slots' entries with no pointer arithmetic.
 
 Copies go ahead of new line writes. With line writes first, merges into one line at the full W
 rate take every port cycle that write data leaves, and a copy that heads the copy FIFO waits for
@@ -767,6 +774,11 @@ Scheduler view
   when the entry is not complete in cycle n+1, and the entry on offer in a cycle is left out of
   the pick made in that cycle. A pick that the rules allow in cycle n must therefore be offered
   in cycle n+1 unless it is withdrawn.
+- The withdraw comes from a register. A picked entry is complete, is not the entry on offer and
+  so cannot issue, and has no merge read due, so only a host write merged into it in cycle n
+  can make it incomplete in cycle n+1. The queue registers the entry that a write merged into
+  and compares it with the offered entry, which keeps the data buffer state off the path to
+  the scheduler. An assertion checks that this matches the entry's complete flag.
 - The offered command can be stale when another command reached its bank in cycle n. The
   scheduler holds every flag of that bank low in cycle n+1 and does not take it.
 - ``last_hit`` is set for a row-hit pick when no other unissued entry hits that bank's open

@@ -200,8 +200,6 @@ module cml_mc_wrq
   logic                             alloc;
   logic        [MC_LINE_STRB_W-1:0] old_mask;
   line_flags_t                      old_poison;
-  logic        [MC_LINE_STRB_W-1:0] new_mask;
-  line_flags_t                      new_poison;
   line_flags_t                      word_any;
   line_flags_t                      word_all;
 
@@ -242,36 +240,50 @@ module cml_mc_wrq
   assign wb_accept = i_wb_valid && o_wb_ready;
   assign accept = host_accept || wb_accept;
 
+  // The scheduler's issue comes late in the cycle, so the merge and the new entry are both
+  // worked out without it, and the issue only picks one of them at the end. The issue can
+  // name only the entry on offer, which is the one unissued entry of its line if the line
+  // matches at all.
+  logic merge_lost;
+
   always_comb begin
     merge_entry = '0;
     for (int e = 0; e < WRQ_ENTRIES; e++) begin
-      merge_match[e] = i_wr_valid && line_match[e] && !issued_r[e] &&
-          !(issue_cas && i_issue.entry == wrq_idx_t'(e));
+      merge_match[e] = i_wr_valid && line_match[e] && !issued_r[e];
       if (merge_match[e]) merge_entry |= wrq_idx_t'(e);
     end
   end
 
-  assign merge  = merge_match != '0;
-  assign alloc  = accept && !merge;
-  assign target = merge ? merge_entry : free_entry;
+  assign merge_lost = issue_cas && merge_match[i_issue.entry];
+  assign merge      = merge_match != '0 && !merge_lost;
+  assign alloc      = accept && !merge;
+  assign target     = merge ? merge_entry : free_entry;
+
+  // Mask and poison for a merge and for a new entry
+  logic        [MC_LINE_STRB_W-1:0] merge_mask;
+  line_flags_t                      merge_poison;
+  line_flags_t                      alloc_poison;
+  logic                             merge_keeps;
 
   always_comb begin
-    old_mask   = merge ? mask_r[merge_entry] : '0;
-    old_poison = merge ? poison_r[merge_entry] : '0;
-    new_mask   = old_mask | in_req.strb;
+    old_mask   = mask_r[merge_entry];
+    old_poison = poison_r[merge_entry];
+    merge_mask = old_mask | in_req.strb;
     for (int w = 0; w < MC_LINE_WORDS; w++) begin
       word_any[w] = |in_req.strb[w*8+:8];
       word_all[w] = &in_req.strb[w*8+:8];
-      new_poison[w] = word_any[w] ? in_req.poison[w] || (old_poison[w] && !word_all[w]) :
+      merge_poison[w] = word_any[w] ? in_req.poison[w] || (old_poison[w] && !word_all[w]) :
           old_poison[w];
+      alloc_poison[w] = word_any[w] && in_req.poison[w];
     end
+    merge_keeps = (old_mask & ~in_req.strb) != '0;
   end
 
   // LINE WRITES
   always_comb begin
     op_push  = accept || rmw_land;
     op_entry = target;
-    op_read  = (old_mask & ~in_req.strb) != '0;
+    op_read  = merge && merge_keeps;
     op_sel   = in_req.strb;
     op_data  = in_req.data;
     if (rmw_land) begin
@@ -322,10 +334,8 @@ module cml_mc_wrq
   always_comb begin
     rmw_need_nxt = rmw_need_r;
     if (rmw_load) rmw_need_nxt[rmw_pick_entry] = 1'b0;
-    if (accept) begin
-      if (new_mask == '1) rmw_need_nxt[target] = 1'b0;
-      if (alloc) rmw_need_nxt[target] = new_mask != '1;
-    end
+    if (accept && merge && merge_mask == '1) rmw_need_nxt[merge_entry] = 1'b0;
+    if (alloc) rmw_need_nxt[free_entry] = in_req.strb != '1;
   end
 
   always_ff @(posedge i_clk) begin
@@ -395,21 +405,28 @@ module cml_mc_wrq
       if (rmw_load) rmw_wait_r[rmw_pick_entry] <= 1'b1;
       if (rmw_land) rmw_wait_r[land_entry] <= 1'b0;
 
+      // A free entry's other state is not read, so it is loaded by every write taken
+      if (accept) begin
+        issued_r[free_entry]    <= 1'b0;
+        data_read_r[free_entry] <= 1'b0;
+        rmw_wait_r[free_entry]  <= 1'b0;
+      end
       if (alloc) begin
-        held_r[target]      <= 1'b1;
-        issued_r[target]    <= 1'b0;
-        data_read_r[target] <= 1'b0;
-        rmw_wait_r[target]  <= 1'b0;
-        newest_r            <= (newest_r & ~line_match) | free_first;
+        held_r[free_entry] <= 1'b1;
+        newest_r           <= (newest_r & ~line_match) | free_first;
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (alloc) addr_r[target] <= in_req.addr;
     if (accept) begin
-      mask_r[target]   <= new_mask;
-      poison_r[target] <= new_poison;
+      addr_r[free_entry]   <= in_req.addr;
+      mask_r[free_entry]   <= in_req.strb;
+      poison_r[free_entry] <= alloc_poison;
+    end
+    if (accept && merge) begin
+      mask_r[merge_entry]   <= merge_mask;
+      poison_r[merge_entry] <= merge_poison;
     end
     if (rmw_land) begin
       mask_r[land_entry]   <= '1;
@@ -440,8 +457,8 @@ module cml_mc_wrq
         {bank_open_r[e], row_hit_r[e]} <=
             row_state(bank_open_r[e], row_hit_r[e], addr_r[e].bank, addr_r[e].row);
       end
-      if (alloc) begin
-        {bank_open_r[target], row_hit_r[target]} <= row_state(
+      if (accept) begin
+        {bank_open_r[free_entry], row_hit_r[free_entry]} <= row_state(
             i_open_valid[in_req.addr.bank],
             i_open_valid[in_req.addr.bank] && i_open_row[in_req.addr.bank] == in_req.addr.row,
             in_req.addr.bank,
@@ -490,8 +507,10 @@ module cml_mc_wrq
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
       .i_age_limit    (i_cfg.age_limit),
-      .i_alloc_valid  (alloc),
-      .i_alloc_entry  (target),
+      .i_alloc_valid  (accept),
+      .i_alloc_entry  (free_entry),
+      .i_merge_valid  (host_accept && merge_match != '0),
+      .i_merge_entry  (merge_entry),
       .i_held         (held_r),
       .i_waiting      (waiting),
       .i_complete     (complete),
@@ -588,7 +607,7 @@ module cml_mc_wrq
 
   // No entry is written again while a read still has to copy it.
   a_no_reuse_with_readers :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) alloc |-> readers_r[target] == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) alloc |-> readers_r[free_entry] == '0);
   a_release_no_readers :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (release_now & ~issued_r) == '0);
   a_one_waiting_entry_per_line :

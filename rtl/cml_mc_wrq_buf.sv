@@ -132,6 +132,7 @@ module cml_mc_wrq_buf
   logic     [      OP_PTR_W-1:0] op_tail_r;
   logic     [    OP_COUNT_W-1:0] op_count_r;
   logic                          op_merge_r;  // head row read in the last cycle
+  logic     [      OP_DEPTH-1:0] op_live_r;  // slot holds a queued line write
   logic     [     MC_LINE_W-1:0] op_merged;
   logic                          op_want;
   logic                          op_grant;
@@ -163,8 +164,11 @@ module cml_mc_wrq_buf
       op_tail_r  <= '0;
       op_count_r <= '0;
       op_merge_r <= 1'b0;
+      op_live_r  <= '0;
     end else begin
       op_merge_r <= op_grant && op_read_r[op_head_r];
+      if (op_pop) op_live_r[op_head_r] <= 1'b0;
+      if (i_op_push) op_live_r[op_tail_r] <= 1'b1;
       if (i_op_push) op_tail_r <= op_tail_r + 1'b1;
       if (op_pop) op_head_r <= op_head_r + 1'b1;
       op_count_r <= op_count_r + OP_COUNT_W'(i_op_push) - OP_COUNT_W'(op_pop);
@@ -184,11 +188,10 @@ module cml_mc_wrq_buf
     end
   end
 
+  // Each slot keeps its own live bit, so the pending flags need no pointer arithmetic
   always_comb begin
     o_op_pending = '0;
-    for (int i = 0; i < OP_DEPTH; i++) begin
-      if (OP_COUNT_W'(i) < op_count_r) o_op_pending[op_entry_r[op_head_r+OP_PTR_W'(i)]] = 1'b1;
-    end
+    for (int i = 0; i < OP_DEPTH; i++) if (op_live_r[i]) o_op_pending[op_entry_r[i]] = 1'b1;
   end
 
   assign o_op_count = op_count_r;
@@ -312,6 +315,13 @@ module cml_mc_wrq_buf
   a_op_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_op_push |-> op_count_r != OP_COUNT_W'(OP_DEPTH));
+  for (genvar i = 0; i < OP_DEPTH; i++) begin : g_op_live_check
+    logic [OP_PTR_W-1:0] rank;  // place of slot i behind the head
+    assign rank = OP_PTR_W'(i) - op_head_r;
+    a_op_live :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        op_live_r[i] == (OP_COUNT_W'(rank) < op_count_r));
+  end
   a_ram_only_for_access :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       ram_en |-> issue_r || op_merge_write || copy_read || op_grant);

@@ -7,7 +7,7 @@ module cml_mc_wrq_pick
     input logic [AGE_W-1:0] i_age_limit,
 
     // Entry state
-    input logic i_alloc_valid,
+    input logic i_alloc_valid,  // a write is taken, merged or not, and loads the free entry
     input wrq_idx_t i_alloc_entry,
     input logic [WRQ_ENTRIES-1:0] i_held,  // entry holds a write, issued or not
     input logic [WRQ_ENTRIES-1:0] i_waiting,  // write not yet issued
@@ -19,6 +19,8 @@ module cml_mc_wrq_pick
     input logic [WRQ_ENTRIES-1:0] i_has_reader,  // a forwarded read waits for the entry
     input logic [WRQ_ENTRIES-1:0] i_reader_add,  // a look-up counts a reader in this cycle
     input logic i_rmw_load,  // the merge read on offer is taken
+    input logic i_merge_valid,  // a write taken for a line with an unissued entry
+    input wrq_idx_t i_merge_entry,
 
     // Ready flags
     input logic [DBANKS-1:0] i_can_act,
@@ -137,7 +139,9 @@ module cml_mc_wrq_pick
   // REGISTERED PICK
   // The pick is offered one cycle after it is made, so the ready flags never see the
   // scheduler's choice in the same cycle. The scheduler checks the flags again, and an entry
-  // that stopped being complete in between (a merge came in) is withdrawn.
+  // that stopped being complete in between (a merge came in) is withdrawn. A picked entry
+  // cannot issue or land a merge read in the pick cycle, so only a write merged into it then
+  // can do that, and the withdraw reads the registered merge instead of the buffer state.
   logic     pick_valid;
   wrq_idx_t pick_entry;
   need_e    pick_need;
@@ -147,6 +151,8 @@ module cml_mc_wrq_pick
   need_e    pick_need_r;
   logic     pick_over_age_r;
   logic     pick_last_hit_r;
+  logic     merged_r;
+  wrq_idx_t merged_entry_r;
 
   always_comb begin
     pick_valid = pick_set != '0;
@@ -170,12 +176,16 @@ module cml_mc_wrq_pick
       pick_need_r     <= NEED_ACT;
       pick_over_age_r <= 1'b0;
       pick_last_hit_r <= 1'b0;
+      merged_r        <= 1'b0;
+      merged_entry_r  <= '0;
     end else begin
       pick_valid_r    <= pick_valid;
       pick_entry_r    <= pick_entry;
       pick_need_r     <= pick_need;
       pick_over_age_r <= (pick_one_hot & over_age) != '0;
       pick_last_hit_r <= pick_last_hit;
+      merged_r        <= i_merge_valid;
+      merged_entry_r  <= i_merge_entry;
     end
   end
 
@@ -184,7 +194,7 @@ module cml_mc_wrq_pick
     if (pick_valid_r) offered[pick_entry_r] = 1'b1;
   end
 
-  assign o_pick_valid    = pick_valid_r && i_complete[pick_entry_r];
+  assign o_pick_valid    = pick_valid_r && !(merged_r && merged_entry_r == pick_entry_r);
   assign o_pick_entry    = pick_entry_r;
   assign o_pick_need     = pick_need_r;
   assign o_pick_over_age = pick_over_age_r;
@@ -256,6 +266,9 @@ module cml_mc_wrq_pick
   a_alloc_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_alloc_valid |-> !i_held[i_alloc_entry]);
+  a_pick_withdrawn_when_incomplete :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      pick_valid_r |-> o_pick_valid == i_complete[pick_entry_r]);
   a_complete_waiting :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (i_complete & ~i_waiting) == '0 && (i_waiting & ~i_held) == '0);
