@@ -14,6 +14,12 @@ module cml_req_issue_formal
     input logic                     i_ar_set,
     input logic   [            1:0] i_ar_tag,
     input burst_t                   i_ar_burst,
+    input logic                     i_ar_next_valid,
+    input logic                     i_ar_next_error,
+    input logic   [$clog2(IDS)-1:0] i_ar_next_id,
+    input logic                     i_ar_next_set,
+    input logic   [            1:0] i_ar_next_tag,
+    input burst_t                   i_ar_next_burst,
     input logic                     i_aw_valid,
     input logic                     i_aw_error,
     input logic   [$clog2(IDS)-1:0] i_aw_id,
@@ -59,6 +65,7 @@ module cml_req_issue_formal
   endfunction
 
   pass_t                       ar_pass;
+  pass_t                       ar_next_pass;
   pass_t                       aw_pass;
   maint_req_t                  maint;
   logic                        ar_pop;
@@ -69,6 +76,8 @@ module cml_req_issue_formal
   pass_t                       pass;
   set_t       [BUSY_SLOTS-1:0] busy_set;
   line_addr_t                  check_line;
+  logic                        merge_full_r;
+  logic                        set_full_r;
   logic                        rd_miss_valid;
   axi_id_t                     rd_miss_id;
 
@@ -78,6 +87,12 @@ module cml_req_issue_formal
     ar_pass.line            = make_test_line(i_ar_set, i_ar_tag);
     ar_pass.id              = axi_id_t'(i_ar_id);
     ar_pass.burst           = i_ar_burst;
+
+    ar_next_pass            = '0;
+    ar_next_pass.kind       = i_ar_next_error ? PASS_READ_ERR : PASS_READ;
+    ar_next_pass.line       = make_test_line(i_ar_next_set, i_ar_next_tag);
+    ar_next_pass.id         = axi_id_t'(i_ar_next_id);
+    ar_next_pass.burst      = i_ar_next_burst;
 
     aw_pass                 = '0;
     aw_pass.kind            = i_aw_error ? PASS_WRITE_ERR : PASS_WRITE;
@@ -101,6 +116,8 @@ module cml_req_issue_formal
       .i_rst_n           (i_rst_n),
       .i_ar_valid        (i_ar_valid),
       .i_ar_pass         (ar_pass),
+      .i_ar_next_valid   (i_ar_next_valid),
+      .i_ar_next_pass    (ar_next_pass),
       .o_ar_pop          (ar_pop),
       .i_aw_valid        (i_aw_valid),
       .i_aw_pass         (aw_pass),
@@ -116,8 +133,8 @@ module cml_req_issue_formal
       .i_stream_valid    (i_stream_valid),
       .i_stream_set      (make_test_set(i_stream_set)),
       .o_mshr_check_line (check_line),
-      .i_mshr_merge_full (i_merge_full),
-      .i_mshr_set_full   (i_set_full),
+      .i_mshr_merge_full (merge_full_r),
+      .i_mshr_set_full   (set_full_r),
       .i_rd_miss_valid   (rd_miss_valid),
       .i_rd_miss_id      (rd_miss_id),
       .i_id_release_valid(i_release),
@@ -136,35 +153,58 @@ module cml_req_issue_formal
   assume property (@(posedge i_clk) started_r || !i_rst_n);
 
   // QUEUE HEADS
-  // A head keeps its fields until it is popped.
-  logic       ar_waiting_r;
-  pass_t      ar_last_r;
+  // A head keeps its fields until it is popped. The AR head is a register in front of a FIFO,
+  // so a popped head is replaced by the entry behind it when there is one, and that entry keeps
+  // its fields until the head leaves.
+  logic       ar_head_kept_r;
+  pass_t      ar_head_r;
+  logic       ar_next_kept_r;
+  pass_t      ar_next_last_r;
   logic       aw_waiting_r;
   pass_t      aw_last_r;
   logic       maint_waiting_r;
   maint_req_t maint_last_r;
 
   always_ff @(posedge i_clk) begin
-    ar_last_r    <= ar_pass;
-    aw_last_r    <= aw_pass;
-    maint_last_r <= maint;
+    ar_head_r      <= ar_pop ? ar_next_pass : ar_pass;
+    ar_next_last_r <= ar_next_pass;
+    aw_last_r      <= aw_pass;
+    maint_last_r   <= maint;
     if (!i_rst_n) begin
-      ar_waiting_r    <= 1'b0;
+      ar_head_kept_r  <= 1'b0;
+      ar_next_kept_r  <= 1'b0;
       aw_waiting_r    <= 1'b0;
       maint_waiting_r <= 1'b0;
     end else begin
-      ar_waiting_r    <= i_ar_valid && !ar_pop;
+      ar_head_kept_r  <= ar_pop ? i_ar_next_valid : i_ar_valid;
+      ar_next_kept_r  <= i_ar_next_valid && !ar_pop;
       aw_waiting_r    <= i_aw_valid && !aw_pop;
       maint_waiting_r <= i_maint_valid && !maint_accept;
     end
   end
 
+  assume property (@(posedge i_clk) !i_rst_n || i_ar_valid || !i_ar_next_valid);
   assume property (@(posedge i_clk)
-    !i_rst_n || !ar_waiting_r || i_ar_valid && ar_pass == ar_last_r);
+    !i_rst_n || !ar_head_kept_r || i_ar_valid && ar_pass == ar_head_r);
+  assume property (@(posedge i_clk)
+    !i_rst_n || !ar_next_kept_r || i_ar_next_valid && ar_next_pass == ar_next_last_r);
   assume property (@(posedge i_clk)
     !i_rst_n || !aw_waiting_r || i_aw_valid && aw_pass == aw_last_r);
   assume property (@(posedge i_clk)
     !i_rst_n || !maint_waiting_r || i_maint_valid && maint == maint_last_r);
+
+  // TRACKER CHECK
+  // The trackers register their answer for the line of the previous cycle. Their state is not
+  // modelled here, so the answer is free, and it is clear after a reset.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      merge_full_r <= 1'b0;
+      set_full_r   <= 1'b0;
+    end else begin
+      merge_full_r <= i_merge_full;
+      set_full_r   <= i_set_full;
+    end
+  end
 
   // TAG PIPELINE
   // Slots open in even cycles of the unit's own phase. A read can miss at T1, the cycle after
@@ -184,7 +224,84 @@ module cml_req_issue_formal
 
   assume property (@(posedge i_clk) !i_rst_n || !i_release || u_dut.pending_r[i_release_id]);
 
+  // CANDIDATE
+  // A candidate can wait several cycles in its register, so induction needs to know that it
+  // still matches its source while it waits.
+  localparam int unsigned WAIT_W = $clog2(ID_WAIT_DEPTH);
+
+  logic  [WAIT_W-1:0] cand_index;
+  pass_t              wait_cand_pass;
+  pass_t              maint_cand_pass;
+  logic               wait_cand_older;
+
+  assign cand_index = u_dut.cand_wait_idx_r;
+
+  always_comb begin
+    wait_cand_pass       = '0;
+    wait_cand_pass.kind  = u_dut.wait_entry_r[cand_index].error ? PASS_READ_ERR : PASS_READ;
+    wait_cand_pass.line  = u_dut.wait_entry_r[cand_index].line;
+    wait_cand_pass.id    = u_dut.wait_entry_r[cand_index].id;
+    wait_cand_pass.burst = u_dut.wait_entry_r[cand_index].burst;
+
+    maint_cand_pass      = '0;
+    maint_cand_pass.kind = maint_last_r.invalidate ? PASS_CLEAN_INV : PASS_CLEAN;
+    maint_cand_pass.line = make_line('0, maint_last_r.set);
+    maint_cand_pass.way  = maint_last_r.way;
+
+    wait_cand_older      = 1'b0;
+    for (int entry = 0; entry < ID_WAIT_DEPTH; entry++) begin
+      if (WAIT_W'(entry) < cand_index && u_dut.wait_valid_r[entry]
+          && u_dut.wait_entry_r[entry].id == u_dut.cand_pass_r.id) begin
+        wait_cand_older = 1'b1;
+      end
+    end
+  end
+
+  a_cand_ar :
+  assert property (@(posedge i_clk)
+    !i_rst_n || !(u_dut.cand_valid_r && u_dut.cand_source_r == 2'd0)
+      || ar_head_kept_r && ar_head_r == u_dut.cand_pass_r);
+  a_cand_wait :
+  assert property (@(posedge i_clk)
+    !i_rst_n || !(u_dut.cand_valid_r && u_dut.cand_source_r == 2'd1)
+      || u_dut.wait_valid_r[cand_index] && wait_cand_pass == u_dut.cand_pass_r
+        && !wait_cand_older);
+  a_cand_aw :
+  assert property (@(posedge i_clk)
+    !i_rst_n || !(u_dut.cand_valid_r && u_dut.cand_source_r == 2'd2)
+      || aw_waiting_r && aw_last_r == u_dut.cand_pass_r);
+  a_cand_maint :
+  assert property (@(posedge i_clk)
+    !i_rst_n || !(u_dut.cand_valid_r && u_dut.cand_source_r == 2'd3)
+      || maint_waiting_r && maint_cand_pass == u_dut.cand_pass_r);
+
+  // The trackers assume that every pass issues on the line they answered for.
+  line_addr_t answer_line_r;
+  logic       answer_known_r;
+
+  always_ff @(posedge i_clk) begin
+    answer_line_r  <= check_line;
+    answer_known_r <= i_rst_n;
+  end
+
+  a_issue_line_answered :
+  assert property (@(posedge i_clk)
+    !i_rst_n || !pass_valid || answer_known_r && answer_line_r == pass.line);
+
   // REACHABILITY
+  logic ar_issue_r;
+  logic ar_issue_last_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ar_issue_r      <= 1'b0;
+      ar_issue_last_r <= 1'b0;
+    end else begin
+      ar_issue_r      <= pass_valid && u_dut.cand_source_r == 2'd0;
+      ar_issue_last_r <= ar_issue_r;
+    end
+  end
+
   c_wait_full_held :
   cover property (@(posedge i_clk) i_rst_n && u_dut.wait_full && i_ar_valid && u_dut.ar_blocked);
   c_wait_overtaken :
@@ -205,6 +322,15 @@ module cml_req_issue_formal
   c_stream_held :
   cover property (@(posedge i_clk)
     i_rst_n && u_dut.check_cycle && slot_free && u_dut.set_hold && i_busy_valid == '0);
+  c_tracker_held :
+  cover property (@(posedge i_clk) i_rst_n && u_dut.issue_early && u_dut.mshr_hold);
+  c_ar_next_picked :
+  cover property (@(posedge i_clk)
+    i_rst_n && pass_valid && u_dut.cand_source_r == 2'd0 && u_dut.cand_load
+      && u_dut.pick_source == 2'd0);
+  c_ar_back_to_back :
+  cover property (@(posedge i_clk)
+    i_rst_n && ar_issue_last_r && pass_valid && u_dut.cand_source_r == 2'd0);
   c_write_issue :
   cover property (@(posedge i_clk) i_rst_n && aw_pop);
   c_maint_issue :
