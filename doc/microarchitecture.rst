@@ -179,10 +179,12 @@ with its 32 trackers. We keep that compare off the path between the two units: t
 leaves the candidate register, and ``cml_mshr`` registers its answer. The answer in a cycle
 is therefore the one for the line of the previous cycle, and a candidate is checked only
 after a full cycle in the register. The candidate register is loaded whenever it is empty or
-its candidate leaves, in either cycle parity, so back-to-back passes still issue every two
-cycles. The AR queue keeps its head in a register in front of a FIFO, so the pick can take the
+its candidate leaves, in either cycle parity, so back-to-back reads from the AR queue still
+issue every two cycles. The AR queue keeps its head in a register in front of a FIFO, so the pick can take the
 entry behind the head in the cycle the head issues. The AW, wait buffer and maintenance
-sources do not show their next entry, so a source whose candidate issues sits out that pick.
+sources do not show their next entry, so a source whose candidate issues sits out that pick,
+and a stream of writes, or of reads from the wait buffer, with no other source behind it
+issues one pass every four cycles.
 An AR head that is the candidate is not diverted to the ID wait buffer before its check cycle.
 
 The answer must count the trackers exactly as the state of the check cycle holds them. These

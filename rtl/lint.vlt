@@ -18,6 +18,6 @@ lint_off -rule UNUSEDPARAM -file "*cml_mc_pkg.sv" -match "*'MC_BURST_FIXED'*"
 // bank_group reads only the group field of its bank argument.
 lint_off -rule UNUSEDSIGNAL -file "*cml_mc_pkg.sv" -match "*'bank'*"
 
-// The occupancy check is constant at a depth of one below a power of two, where the count
-// cannot exceed the depth.
-lint_off -rule CMPCONST -file "*cml_fifo.sv" -match "Comparison is constant due to limited range*"
+// The occupancy check of a_count_range is constant at a depth of one below a power of two,
+// where the count cannot exceed the depth.
+lint_off -rule CMPCONST -file "*cml_fifo.sv" -lines 100
