@@ -17,7 +17,6 @@ ifneq ($(CML_UNIT),)
   endif
   export DESIGN_NAME     = $(CML_UNIT)
   export DESIGN_NICKNAME = $(CML_UNIT)_layout
-  export VERILOG_DEFINES = -D CML_MC_LAYOUT_BUILD
 endif
 
 # SOURCES
