@@ -145,23 +145,24 @@ placement, at the slow corner, with no wire load.
 | figure | target | measured | make target |
 |---|---|---|---|
 | first read-hit beat after the AR handshake, idle | at most 14 cycles | 11 cycles (both builds) | `make test` (`rd_hit_latency`) |
-| R-channel busy, all-hit random reads of whole lines (two beats), no backpressure | at least 90% | 99.6% | `make test` (`rd_hit_stream_busy`) |
-| distinct banks holding writes when a controller queue starts a drain, search on against off, 16 requesters, write-heavy, footprint four times the slice, die-model peers at 624 write-backs per peer every 10,000 cycles | at least 20% more | 39.16 against 29.95, +30.7% (the top-level `search_bank_spread`, with the top-level testbench's own hint generators: 36.36 against 29.75, +22.2%) | `make test` (`bank_spread`) |
-| same, 2 MiB build | at least 20% more | 39.19 against 29.93, +30.9% (a controller queue was full for 1 and 3 cycles on two channels in the half with the search off) | `make bank_full` |
-| hit rate, search on against off (reads and partial writes) | within 1 point | 25.12% against 24.88% (256 KiB), 25.06% against 24.98% (2 MiB) | `make test`, `make bank_full` |
-| tracker, hash and search logic, share of standard-cell area excluding macros, 2 MiB build | at most 4% | 4.82%, missed (986.7 of 20,465.5 um2: `cml_blp` 238.8 and its sweep 26.8, `cml_repl_search` 239.2, four lane hashes 49.7 each, set hash 22.7, the CTRL, SWEEP and hash-mask registers in `cml_csr_bank` 218.2, the lane selection and pass length in `cml_tag_lanes` 42.3) | `make synth` |
-| worst setup slack at 400 MHz, 2 MiB build | at least 0 | +586.5 ps, no failing path | `make synth` |
+| R-channel busy, all-hit random reads of whole lines (two beats), no backpressure | at least 90% | 99.5% | `make test` (`rd_hit_stream_busy`) |
+| distinct banks holding writes when a controller queue starts a drain, search on against off, 16 requesters, write-heavy, footprint four times the slice, die-model peers at 624 write-backs per peer every 10,000 cycles | at least 20% more | 39.17 against 29.92, +30.9% (the top-level `search_bank_spread`, with the top-level testbench's own hint generators: 36.29 against 29.67, +22.3%) | `make test` (`bank_spread`) |
+| same, 2 MiB build | at least 20% more | 39.19 against 29.93, +30.9% (a controller queue was full for 1 and 3 cycles on two channels in the half with the search off), measured before the tracker check, the data array's buffer read and the write-back buffer lookup were changed for timing, not run since | `make bank_full` |
+| hit rate, search on against off (reads and partial writes) | within 1 point | 25.10% against 24.86% (256 KiB), 25.06% against 24.98% (2 MiB, before the timing changes) | `make test`, `make bank_full` |
+| tracker, hash and search logic, share of standard-cell area excluding macros, 2 MiB build | at most 4% | 4.87%, missed (1,003.7 of 20,611.9 um2: `cml_blp` 239.1 and its sweep 26.8, `cml_repl_search` 234.6, four lane hashes 49.7 each, set hash 22.7, the CTRL, SWEEP and hash-mask registers in `cml_csr_bank` 239.0, the lane selection and pass length in `cml_tag_lanes` 42.9) | `make synth` |
+| worst setup slack at 400 MHz, 2 MiB build | at least 0 | +584.3 ps, no failing path | `make synth` |
 | layout of the 256 KiB build, unit by unit, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack | see the layout table | `make pnr` |
-| synthesized 256 KiB netlist in Icarus from X | passes, control outputs known after reset | passes on the present RTL: 1,183 cycles, 122 R beats and 26 B responses checked, 29 fills, 15 write-backs; every valid and ready output, `o_hint_valid`, `o_irq` and `o_pready` known from the first reset edge | `make netlist` |
-| formal proofs | proved, or bounded with the depth stated | 20 of 20 tasks pass: every property proved unbounded except those of `cml_req_in`, bounded at depth 12; 30 s on 8 jobs in the CI run below | `make formal` |
-| line and branch coverage of the RTL, cover points of the test plan | at least 90%, every point | 100% of lines and branches with the written exclusions, 36 of 36 cover points (268 s in the CI run below) | `make coverage` |
-| mutants | every row killed, at most two waived per block | 66 rows: 62 killed, 0 survived, 4 waived (M08 and M37 of the slice, M40 and M59 of the controller); 208 s in the CI run below | `make mutants` |
-| victims checked against the reference model | every victim | 487 to 7,039 per random top-level run, 139,175 in `bank_spread` with 97,777 hint banks and write-backs, and 1,112,519 in the 2 MiB `bank_spread` with 781,954 hint banks and write-backs | `make test`, `make bank_full` |
+| synthesized 256 KiB netlist in Icarus from X | passes, control outputs known after reset | passes. An earlier run checked 1,183 cycles, 122 R beats and 26 B responses, 29 fills and 15 write-backs, with every valid and ready output, `o_hint_valid`, `o_irq` and `o_pready` known from the first reset edge. The last run passed on the RTL before the data array's buffer read register and the write-back buffer lookup change, not on the final RTL | `make netlist` |
+| synthesized netlist of the memory controller in Icarus from X | passes, control outputs known after reset | passes: 1,901 cycles, 64 and 63 R beats and 15 and 16 B responses checked on the two ports, 30 bank clears, every control output known in every cycle from the first reset edge; on the netlist of `make mc_synth` for the RTL before the write queue's retiming | `make netlist` |
+| formal proofs | proved, or bounded with the depth stated | 20 of 20 tasks pass: every property proved unbounded except those of `cml_req_in`, bounded at depth 12; 66 s on 8 jobs in the CI run below | `make formal` |
+| line and branch coverage of the RTL, cover points of the test plan | at least 90%, every point | 100% of lines and branches with the written exclusions, 36 of 36 cover points (763 s in the CI run below) | `make coverage` |
+| mutants | every row killed, at most two waived per block | 66 rows: 62 killed, 0 survived, 4 waived (M08 and M37 of the slice, M40 and M59 of the controller); 412 s in the CI run below | `make mutants` |
+| victims checked against the reference model | every victim | 487 to 7,039 per random top-level run, 139,153 in `bank_spread` with 97,724 hint banks and write-backs, and 1,112,519 in the 2 MiB `bank_spread` with 781,954 hint banks and write-backs | `make test`, `make bank_full` |
 | fill bandwidth, read misses with distinct IDs, memory latency 52 cycles (130 ns), the two beats of each fill returned back to back | slave R busy in at least 90% of the steady window (28.8 bytes a cycle of the channel's 32), the specification's sizing of the 32 trackers for 12.8 GB/s | 100.0% busy, 32.00 bytes a cycle (12.80 GB/s), no cycle without a free tracker (24.26 bytes a cycle and 144 such cycles before the early return) | `make test` (`miss_stream_bandwidth_ids`) |
-| idle read miss, AR handshake to the first R beat and to RLAST, memory latency 52 cycles | none stated | 64 and 65 cycles (165 ns to RLAST); 68 and 69 cycles (175 ns) before the early return | `make test` (`miss_stream_bandwidth_ids`) |
+| idle read miss, AR handshake to the first R beat and to RLAST, memory latency 52 cycles | none stated | 66 and 67 cycles (170 ns to RLAST); 68 and 69 cycles (175 ns) before the early return | `make test` (`miss_stream_bandwidth_ids`) |
 | fill bandwidth, read misses with random IDs, memory latency 52 cycles | no limit | 27.88 bytes a cycle (11.15 GB/s); 23.31 before the early return | `make test` (`miss_stream_bandwidth`) |
 | write-back throughput, eviction-heavy traffic | none stated | 5.6 GB/s (14.01 bytes a cycle) | `make test` (`eviction_heavy`) |
-| CI, `bash .ci/run` on a clean clone with an empty HOME, 8 cores, both blocks | at most 30 minutes | 15 min 56 s, exit 0, 267 passed, no known-issue test left, the longest build 346 s; coverage 268 s (slice only), mutants 208 s (62 killed, 4 waived, both blocks), formal 30 s (20 proved), with one `make mc_synth` run of 2 cores beside it | `.ci/run` |
+| CI, `bash .ci/run` on a clean clone with an empty HOME, 8 cores, both blocks | at most 30 minutes | 44 min 40 s, exit 0, 267 passed, no known-issue test left, the longest build 1,119 s; coverage 763 s (slice only), mutants 412 s (62 killed, 4 waived, both blocks), formal 66 s (20 proved). The machine was shared with three layouts and one `make mc_synth` run (load average 8 to 20), so this is not the figure of an 8-core machine of its own, and the 30-minute aim is not shown met | `.ci/run` |
 
 The bank figure depends on how the fifteen peer slices write, which the specification does
 not give. On the die of the specification the sixteen slices are copies of one build, so the
@@ -175,7 +176,9 @@ cannot be used. `make bank_rates` measures both peer models at other rates on th
 build, with the search on and off, each with the slice's own write-back rate in the same run.
 The last row of each table is the highest peer rate with no full controller queue, found by
 the fixed search of the test plan. The slice's own rate (about 1,770) is above the 1,333 hints
-per peer that the two peer inputs carry, so no row is run there.
+per peer that the two peer inputs carry, so no row is run there. The tables were measured
+before the tracker check, the data array's buffer read and the write-back buffer lookup were
+changed for timing, and `make bank_rates` has not been run since.
 
 Die-model peers (every peer runs the search when the slice does):
 
@@ -207,7 +210,8 @@ of the seven units that `cml_llc` instantiates as its own design: `cml_req_in`,
 and define, and `syn/constraints.sdc`. Each unit also reads its own files in `syn/units`:
 its settings (`<unit>.mk`), the maximum delays of its ports to other units
 (`<unit>_ports.tcl`) and, for `cml_data` and `cml_tag_pipe`, the places of its RAM tiles
-(`<unit>_macros.tcl`).
+(`<unit>_macros.tcl`). Once every unit passes, the slice is assembled from the units' kept
+abstracts (see below).
 
 #### Port budgets
 
@@ -240,18 +244,12 @@ which shares the rest of the slack between the two sides. We derived the budgets
 units of the 256 KiB build, which is what `make pnr` lays out, rather than from `make synth`
 on the 2 MiB build, whose arrays and address widths differ.
 
-The factor is 1.14 (`make pnr_budgets`), set by the lookup path, which takes 147 ps in
-`cml_tag_pipe` to its pin, 555 ps through `cml_mshr` and 1,101 ps in `cml_tag_pipe` from its pin
-as synthesized. Every one of the 94 driver and receiver pairs adds up to 2,650 ps. The
-tightest boundaries are these:
-
-| net | driver, output delay | receiver, input delay |
-|---|---|---|
-| `mshr_cam_line` | `cml_tag_pipe`, 2,276 ps | `cml_mshr`, 374 ps |
-| `mshr_check_line` | `cml_req_in`, 2,089 ps | `cml_mshr`, 561 ps |
-| `hash_mask` | `cml_csr`, 2,079 ps | `cml_tag_pipe`, 571 ps |
-| `wbq_cam_line` | `cml_tag_pipe`, 1,919 ps | `cml_wbq`, 731 ps |
-| `tracker` | `cml_blp`, 1,891 ps | `cml_tag_pipe`, 759 ps |
+The committed files were generated with a factor of 1.14 from the RTL before the tracker check
+answer, the write data buffer read and the write-back buffer lookup were registered or
+shortened, and `make pnr_budgets` has not been run since. Those changes only turn ports into
+flop inputs or outputs or shorten logic behind them, so each unit now meets the old budgets
+more easily, and every driver and receiver pair still adds up to 2,650 ps. A new run would
+give every unit a new file and make every row stale.
 
 Before clock tree synthesis the port delays are timed against `core_clock` at the clock port,
 where the ideal clock adds nothing. After it, `syn/post_cts.tcl` issues them again with
@@ -264,98 +262,21 @@ check. The sign-off timing fails when a port delay has lost its reference.
 
 #### Unit settings
 
-| unit | setting in `syn/units` | reason |
+| unit | setting | reason |
 |---|---|---|
+| every unit | setup repair aims at 100 ps of slack (`SETUP_SLACK_MARGIN` in `syn/config.mk`) | the flow repairs timing up to global route but not after detailed route, which slowed paths that global route left just met by up to 88 ps |
+| every unit | hold repair leaves 20 ps (`HOLD_SLACK_MARGIN`) | the routed tree with extracted parasitics comes out faster than the estimate that repair works from |
 | every unit | `i_clk` held to the middle tenth of the bottom edge (`syn/io_pins.tcl`) | the pin placer put it in a die corner, 475 ps of wire ahead of the tree of `cml_data` |
-| `cml_data` | utilization 70% instead of 45%, macros placed in two rows with no cells in their bands (`syn/units/cml_data_macros.tcl`), at most two macros within 60 um per clock leaf buffer, clock buffers every 80 um, a second hold-only repair after clock tree synthesis | see below |
-| `cml_tag_pipe` | utilization 30% instead of 40%, port pins three tracks apart instead of one, a halo of 5 um around the macros instead of 2 um, RAM tiles in the corners of the core (`syn/units/cml_tag_pipe_macros.tcl`) | see below |
+| `cml_data` | utilization 70% instead of 45% | at 45% the die was about 500 um a side and the register tree 817 ps deep at the slow corner |
+| `cml_data` | RAM tiles on the site grid in two rows, the lower row's clock pins facing up and the upper row mirrored, bank 0 on the left (`syn/units/cml_data_macros.tcl`), a row halo of 3 um, detailed placement reach of 200 um | every pin of a tile is on its left edge, and the flow's own placement left the upper row's clock pins against the die edge, where no clock buffer fits; a narrower halo left row fragments in the gaps between tiles |
+| `cml_data` | at most two macros within 60 um per clock leaf buffer, clock buffers every 80 um, a second hold-only repair after clock tree synthesis | a leaf buffer across the die from its tiles made most of the hold violations |
+| `cml_tag_pipe` | utilization 30% instead of 40%, port pins three tracks apart instead of one, a halo of 5 um around the macros, RAM tiles in the corners of the core with their pin edges facing the cells (`syn/units/cml_tag_pipe_macros.tcl`) | 523 pins on the 84 um pin edge of each tag tile made router violations in a narrow channel between two tiles |
 | `cml_csr`, `cml_blp` | utilization 20% | their pin count, not their cells, sets the edge length |
 | `cml_blp` | the resizer may add buffers up to half of the instances instead of a fifth (`syn/buffer_limit.tcl`) | hold repair of its 256 tracker outputs with the 20 ps margin reached the default limit |
 
-Repair after clock tree synthesis and after global route leaves 20 ps of hold slack, because the
-routed tree with extracted parasitics comes out faster than the estimate that repair works from.
-Before that repair, `syn/post_cts.tcl` prints the clock latency of the tree at both corners
-and counts the endpoints with a hold violation by where their worst path starts and ends
-(port, macro or register), and after it the hold buffers that it inserted.
-
-#### Clock tree of `cml_data`
-
-In the third run `cml_data`, at 45% utilization, had a die of about 500 um a side, its
-reference pin arrived at 817 ps (WC), and repair after clock tree synthesis inserted 8,130
-hold buffers on 1,313 endpoints. In this run `syn/post_cts.tcl` printed the tree and counted
-the hold violations before repair, which showed where the buffers went.
-
-| attempt | die side | tree latency, WC | tree latency, BC | hold endpoints before repair, WC / BC | of which register to macro | hold buffers after CTS |
-|---|---|---|---|---|---|---|
-| 45% utilization, third run | about 500 um | reference pin at 817 ps | reference pin at 597 ps | 1,313 repaired | not counted | 8,130 |
-| 70% utilization | 405 um | 620 to 1,121 ps | 434 to 938 ps | 421 / 1,077 | 255 / 865 | 384 |
-| 70%, at most two macros per leaf buffer | 405 um | 620 to 1,080 ps | 434 to 883 ps | 497 / 1,231 | 338 / 1,018 | 2,808 |
-| 70%, macro rows placed by `syn/units/cml_data_macros.tcl` | 405 um | stopped in detailed placement | | | | |
-| the same, no cells in the rows' bands | 405 um | stopped in macro placement | | | | |
-| the same, no cells in the gaps between tiles | 405 um | stopped at the end of the session before clock tree synthesis |  |  |  |  |
-| the same, fifth run: blockages in the gaps | 405 um | stopped in detailed placement, 59 buffers unplaced, then 37,920 end caps out of rows | | | | |
-| the same, tiles on the site grid and a 3 um row halo, so no row is left in a gap | 405 um | 479 to 587 ps (skew 107.5 ps) | 332 to 432 ps (skew 99.5 ps) | 389 repaired at both corners | not counted | 529 |
-
-With the flow's macro placement (the second row of the table), the registers' clock arrived
-between 648 and 1,011 ps at the slow corner (median 700 ps) and the macros' between 662 and
-1,121 ps. The macro placer put the 32 RAM tiles in two rows, one along the bottom and one
-along the top of the die. Every pin of a tile is on its left edge, with the clock pin at the
-top of that edge. The bottom row's clock pins therefore faced the cells between the rows,
-while the top row's clock pins lay against the top of the die, where no buffer fits. In the
-layout of the third row, the bottom row's leaf buffers sat 6 to 16 um from their clock pins
-(arrival 724 to 808 ps at the slow corner), and the top row's sat in the only gap, in the
-middle of the top edge, 4 to 176 um away (arrival 842 to 1,080 ps). The hold violations were
-then mostly from registers into the data pins of the late macros, and only 2 (WC) and 21 (BC)
-endpoints were fed from an input port. Hanging at most two macros on a leaf buffer did not
-help, because the top row had nowhere to put the extra buffers.
-
-`syn/units/cml_data_macros.tcl` therefore places the tiles itself: row 0 of each bank along
-the bottom, row 1 along the top mirrored about the horizontal axis, so that all 32 clock pins
-face the cells between the rows, with bank 0 on the left and bank 1 on the right. The macro
-placer keeps them. The first layout with it stopped in detailed placement, because the
-placer had put 191 buffers in the 4.9 um gaps between the tiles of a row, where the halos
-leave no room. With the whole band of each row blocked, the macro placer reported that the
-cells did not fit, so the script now blocks only the gaps. The smaller die
-stays, because the depth of the register tree follows the die size (the reference pin arrives
-at 700 ps at 70% against 817 ps at 45%). That layout was started too late in the session to reach clock tree synthesis.
-
-In the fifth run it did not get there either at first. Repair after global placement drops
-wire buffers on nets that run through the blocked gaps, up to half a tile (83 um) from a free
-row, and detailed placement may move a cell only 27 um by default, so 59 of them stayed
-unplaced. With a reach of 200 um the placement check then failed on 37,920 end caps: the 2 um
-row halo left a row fragment of about 1.2 um in every gap on every row, and its two end caps
-sat inside the gap blockages. The tiles are now placed on the site grid, the row halo is 3 um
-(wider than half a gap), so no row is left in a gap and the blockages are gone, and detailed
-placement keeps its reach of 200 um (`syn/units/cml_data.mk`). With that, the clock tree is
-479 to 587 ps deep at the slow corner (620 to 1,121 ps before), its skew 107.5 ps, and repair
-inserted 529 hold buffers on 389 endpoints, against 8,130 in the third run and 2,808 in the
-fourth. Setup slack after global route was -1.7 ps (`o_fill_ready`). The run was stopped while
-it waited for detailed route (see the fifth run).
-
-#### Congestion of `cml_tag_pipe`
-
-In the third run `cml_tag_pipe` (40% utilization, a core of about 170 um a side, port pins one
-track apart, a 2 um halo around the macros) had 4,853 router violations after its first
-detailed-route iteration, which took 77 minutes and 10.9 GB, and +48 ps of setup slack after
-global route. In this run, at 30% utilization (197 um a side), with port pins three tracks
-apart and a 5 um halo, global route found no overflow on any layer (8.8% of the routing
-resources used), and the first iteration of detailed route still ended with 5,002 violations
-in 26 minutes and 12.2 GB, before it was killed in its second iteration when the machine ran
-out of memory. Of these, 3,871 are on M2 (2,223 end-of-line keep-outs, 617 rechecks, 463
-end-of-line, 443 shorts, 125 spacing), 829 on M3, 134 on M4, where the RAM tiles' pins are,
-and 57 on M1. The violations are therefore local, at the standard cells' pins, and neither a
-shortage of tracks in the unit as a whole nor the port pins, which the wider spacing did not
-change. We have not found their cause yet. The next step is the router's violation report of a
-finished run, to see whether they gather where the placer packed cells densely.
-
-Every signal pin of an ASAP7 RAM tile is on its left edge, on M4: 523 pins on the 84 um edge
-of each of the three tag tiles (`fakeram7_256x256`), and 139 on the replacement tile. The
-macro placer put tag columns 0 and 1 side by side at the right of the core, both with their
-pins on the left, so the 523 pins of the outer tile faced the back of the inner one across a
-10 um channel (4 um with the 2 um halo of the third run). `syn/units/cml_tag_pipe_macros.tcl`
-now places the tiles in the four corners of the core, mirrored where needed, so that every pin
-edge faces the cells. This removes the narrow channel, but it addresses at most the 134
-violations on M4, and it has not been routed yet.
+Before hold repair after clock tree synthesis, `syn/post_cts.tcl` prints the clock latency of
+the tree at both corners and counts the endpoints with a hold violation by where their worst
+path starts and ends (port, macro or register), and after it the hold buffers that it inserted.
 
 #### Results record and the assembly
 
@@ -383,83 +304,51 @@ before the assembly and fails. `PNR_ASSEMBLY=0` stops after the units.
 
 The units' GDS is not kept, because a routed unit's GDS is several megabytes. The merged GDS
 of the assembly therefore holds the units' cells empty unless the units were laid out in the
-same build folder, as it holds the RAM macros' cells. The assembly passes on timing, router
-DRC and connectivity (every net routed), not on a full-chip GDS.
+same build folder, as it holds the RAM macros' cells. The assembly checks timing, router DRC
+and connectivity (every net routed), not a full-chip GDS.
 
-We start `make pnr` at the start of every session, in the background on a clone of `main`,
-with `PNR_JOBS=2 NUM_CORES=4`, and commit each unit's row and kept files as soon as the unit
-passes. A run that is stopped carries on in the next session from the committed rows. Detailed
-route grew to 11.2 GB in the first iteration of `cml_mshr` and to 13.2 GB in the second of
-`cml_tag_pipe`. With both in detailed route and the simulations of the session, the 23 GB
-machine ran out of memory twice, and the kernel killed each of them, so `PNR_ROUTES=1` is the
-setting while simulations share the machine.
+Detailed route takes 11 to 15 GB for `cml_req_in`, `cml_mshr`, `cml_data` and `cml_tag_pipe`,
+so on a machine of 23 GB only one of them can be in detailed route at a time
+(`PNR_ROUTES=1`), and a smaller unit beside it. The kernel killed a layout of `cml_data` when
+two of them were.
 
-#### Fourth run
+#### Results
 
-We ran `make pnr` a fourth time with the port budgets and the settings of `syn/units`, on a
-machine shared with simulations (load average 8 to 14), with `NUM_CORES=4` per unit and at
-most two units in detailed route. `cml_csr` and `cml_blp` pass, and their rows and kept files
-are committed. The others stopped where the table says, two of them killed by the kernel when
-the machine ran out of memory and the rest at the end of the session. The
-figures of the unfinished units come from the flow's own global route report (global-route
-parasitics), which gives the worst setup slack over both corners, and from the logs of
-`syn/post_cts.tcl`. They are not part of the `make pnr` report. The router DRC count of a unit
-stopped in detailed route is that after its last finished iteration, not a final figure.
+The rows of `syn/pnr_results.tsv` (`make pnr_status`), slack in ps at sign-off unless the
+stage says otherwise. Every unit was laid out in this run on its present files with the
+settings above, `NUM_CORES` 2 to 5 per unit, at most one of the four large units in detailed
+route, on a machine shared with simulations and a controller synthesis.
 
 | unit | stage reached | cells | WC setup | WC hold | BC setup | BC hold | router DRC | unrouted nets | result |
 |---|---|---|---|---|---|---|---|---|---|
-| `cml_csr` | signed off | 3,952 | +244.6 ps | +33.1 ps | +352.2 ps | +22.7 ps | 0 | 0 | passes, 27.9 minutes |
-| `cml_blp` | signed off | 2,120 | +461.4 ps | +59.0 ps | +542.8 ps | +27.9 ps | 0 | 0 | passes, 19.0 minutes |
-| `cml_mshr` | detailed route, killed in its first iteration when the machine ran out of memory | 36,728 | | | | | 7,556 at 80% of the first iteration | | after global route: setup -5.2 ps, hold +37.1 ps, no hold buffer |
-| `cml_tag_pipe` | detailed route, killed in its second iteration when the machine ran out of memory | 25,203 and 4 macros | | | | | 5,002 after the first iteration | | after global route: setup +1.5 ps, hold +20.1 ps, 262 and 176 hold buffers after CTS and global route |
-| `cml_data` | fifth attempt of this run stopped at the end of the session before clock tree synthesis (see below) | | | | | | | | after clock tree synthesis in the first attempt: 384 hold buffers, tree latency 620 to 1,121 ps (WC) and 434 to 938 ps (BC) |
-| `cml_wbq` | detailed route, stopped at the end of the session in its first iteration | 17,614 and 14 macros | | | | | | | after global route: setup -17.5 ps at `o_cam_idx`, hold +26.3 ps; after clock tree synthesis: 849 hold buffers, every hold violation before repair (266 at BC) from an input port into a RAM tile's data pin |
-| `cml_req_in` | not started in this run | | | | | | | | |
+| `cml_tag_pipe` | signed off | 18,190 and 4 macros | +38.9 | 0.0 | +60.9 | 0.0 | 0 | 0 | passes, 62.6 minutes, 14.9 GB |
+| `cml_wbq` | signed off | 16,430 and 14 macros | +67.0 | +56.3 | +170.1 | +15.1 | 0 | 0 | passes, 89.5 minutes, 6.5 GB |
+| `cml_csr` | signed off | 3,942 | +244.9 | +32.0 | +350.9 | +23.4 | 0 | 0 | passes, 20.4 minutes |
+| `cml_blp` | signed off | 2,120 | +461.4 | +59.0 | +542.8 | +27.9 | 0 | 0 | passes, 16.1 minutes |
+| `cml_mshr` | detailed route, in its third iteration at the end of the session (1,645 violations after the second) | | +46.0 after global route | | | | | | not finished: the worst path after global route is `i_cam_line` to `o_resv_mask`, the T1 lookup from `cml_tag_pipe`; no hold buffer after clock tree synthesis |
+| `cml_data` | global route, then stopped at the end of the session | | -307.9 after global route | | | | | | fails: `i_fill` to `o_fill_ready`, 1,334 hold buffers after clock tree synthesis |
+| `cml_req_in` | global route, then stopped at the end of the session | | -22.8 after global route | | | | | | fails: `i_wdb_rd_idx` to `o_wdb_rd_data` |
 
-The port budgets cost slack that the stated 500 ps left. In `make pnr`, `cml_csr` kept
-+244.6 ps of setup slack at WC (+828.4 ps with the stated budgets in the third run) and
-`cml_blp` +461.4 ps (+1,391.3 ps). After global route, `cml_mshr` missed by 5.2 ps at
-`o_check_set_full` (+494.6 ps in the third run), the end of the path from `cml_req_in`'s
-`o_mshr_check_line` through the tracker lookup back into `cml_req_in`, `cml_wbq` missed by
-17.5 ps at `o_cam_idx`, on the lookup of the write-back buffer from `cml_tag_pipe`, and
-`cml_tag_pipe` kept +1.5 ps. The flow repairs timing after global route but not after detailed route, so the
-sign-off figures of these three units can land on either side of zero.
+The hold slack of 0.0 ps in `cml_tag_pipe` is a feed-through with no cell on it
+(`i_mshr_alloc_idx` to `o_op`), whose 20 ps minimum input delay exactly meets the 20 ps that
+the output's minimum delay asks, so it is met and not negative. The figures after global
+route are the flow's own report with global-route parasitics, not part of the `make pnr`
+report, and the rows of the units stopped there hold no slack.
 
-The cell counts are the flow's standard-cell instance counts, which also count tap cells. The
-run times and peak memory in `syn/pnr_results.tsv` count only the stages that finished.
-
-Note that the flow's own report after clock tree synthesis (`4_cts_final.rpt`) is written
-before `syn/post_cts.tcl` runs, so its port paths are still timed without the reference pin.
-
-#### Fifth run
-
-We ran `make pnr` a fifth time, with `NUM_CORES=4` per unit, two units at once and one in
-detailed route, on a machine shared with controller simulations. `cml_csr` and `cml_blp` kept
-their passing rows. `cml_mshr` went through sign-off for the first time and misses by 14.8 ps at
-the slow corner, on the feed-through from `i_check_line` to `o_check_merge_full`, whose input
-and output budgets (561 and 1,288 ps) leave it 651 ps. Its row is committed. `cml_data` was
-laid out three times while its placement faults were fixed (see its section) and the run was
-stopped while it waited for detailed route. `cml_req_in` was stopped in its third detailed-route
-iteration at the end of the session. `cml_tag_pipe` and `cml_wbq` were not started, and the
-assembly did not run.
-
-| unit | stage reached | cells | WC setup | WC hold | BC setup | BC hold | router DRC | unrouted nets | result |
-|---|---|---|---|---|---|---|---|---|---|
-| `cml_mshr` | signed off | 35,128 | -14.8 ps | +60.1 ps | +195.5 ps | +34.0 ps | 0 | 0 | fails on WC setup, 117.7 minutes, 11.7 GB |
-| `cml_data` | global route, stopped waiting for detailed route | | | | | | | | after global route: setup -1.7 ps at `o_fill_ready`; 529 hold buffers after clock tree synthesis |
-| `cml_req_in` | detailed route, stopped in its third iteration | | | | | | 539 after the second iteration | | after global route: setup -28.9 ps at `o_wdb_rd_data`; no hold buffer |
-| `cml_tag_pipe`, `cml_wbq` | not started in this run | | | | | | | | |
-
-The `cml_mshr` run is its first complete one with these settings. The miss sits on a path
-between units, and it follows the budget of the tracker check, which the port-budget row of the
-known issues names as tight. The fix we propose is a register on the check in the RTL, not a
-wider budget.
+`cml_data` now misses on `o_fill_ready`: `i_fill` arrives at 1,245 ps, the ready must leave by
+1,708 ps, and the path between runs through the early-return place compare and the ready
+logic, with about 200 ps of wire buffers from the input pins. It had 60.0 ps of slack as
+synthesized alone and -1.7 ps after global route in an earlier layout of the RTL before the
+buffer-read register. `cml_req_in` misses on the write data buffer read, a 16-way mux of
+256 bits from `i_wdb_rd_idx` with 92.5 ps as synthesized alone. Both need a register on the
+path in the RTL (the port-budget row of the known issues). The assembly has not run, because
+these units have no passing row.
 
 #### Memory controller
 
 `make pnr` also lays out the memory controller unit by unit, with the slice's rules, through
 `scripts/pnr.sh` and `scripts/pnr_report.py` run for the block `mc`. Every run reads
-`syn/mc/config.mk` with `CML_UNIT` naming the unit and the define `CML_MC_LAYOUT_BUILD`, the
+`syn/mc/config.mk` with `CML_UNIT` naming the unit, the
 source list `rtl/cml_mc.f` and `syn/mc/constraints.sdc`, which sets the port delays through the
 slice's `syn/io_budget.tcl`. The reference pin, the clock pin, the buffer limit and the sign-off
 script are the slice's files, because nothing in them differs for the controller. Each unit's
@@ -484,18 +373,21 @@ statistics, macros apart):
 | `cml_mc_scrub` | 7,045 | 0 | no |
 | `cml_mc_clear_merge` | 92 | 0 | no |
 
-The define `CML_MC_LAYOUT_BUILD` is meant to select queues of 16 entries for the write and read
-queues, which keeps every kind of their logic. The RTL does not use it yet, so the write and
-read queues are still laid out at full size. The scheduler and the DFI unit have no size
-parameter that leaves their per-bank timers, refresh management or ECC whole, and they pass
-the limit by 3.6% and 1.1%.
+Every unit is laid out at its full size. The write queue is more than three times the 40,000
+cells past which the specification allows a reduced size. A reduced size would be a define
+that selects queues of 16 entries for the write and read queues and keeps every kind of their
+logic, with the drain marks' reset values and their register field scaled to it; the RTL has
+no such define yet. The scheduler and the DFI unit have no size parameter that leaves their
+per-bank timers, refresh management or ECC whole, and they pass the limit by 3.6% and 1.1%.
 
 The budget generator takes the top module's own logic between units (the write queue look-up
-from the host and the scrub, the read beats to the scrub) as 50 ps on the path. On the present
-RTL it finds no budget that fits: every unit's delay would have to shrink to 0.69 of its
+from the host and the scrub, the read beats to the scrub) as 50 ps on the path. On the RTL
+before the write queue's pick withdraw and intake were retimed, the version from which the
+committed files were generated, it finds no budget that fits: every unit's delay would have to shrink to 0.69 of its
 synthesized value, on the path from the write queue's pick through the scheduler's bank events
 and back, which is the path that misses in `make mc_synth`. The budget files are written with
 that factor, so a unit on the path cannot pass its checks until the RTL is fixed.
+`make mc_pnr_budgets` has not been run on the retimed write queue.
 
 What was run, with 2 threads:
 
@@ -616,8 +508,8 @@ Measured results, from `make test` on the final RTL (PHY read latency 16 nCK unl
 | error on the marked device plus one other device, not flagged | none | 0 at the top, 0 of 5,875,200 in the unit test | `mc8_marked_plus_one`, unit `cml_mc_ecc_tb` |
 | two-device errors miscorrected, unmarked | 8 of 255 per pair (3.14%) in the specification | 3.59% and 3.39% (8,192 words each); 91,800 of 2,926,125 in the unit test | `two_device_rate`, unit `cml_mc_ecc_tb` |
 | scrub write-back raced by host writes | the host's data survives | 8 of 8 directed rounds cancelled, random phases clean | `mc1_scrub_write_race` |
-| worst setup slack at 400 MHz, slow corner, before placement | at least 0 | -382.2 ps (total negative slack -1,704,115 ps) on the final RTL. The worst path runs from the write queue's op queue through its data-ready flags and pick, the scheduler's issue, and the write queue's merge and allocation into its pick's age counters. ARREADY, which now needs two free read queue entries while the AR register is pushed, has +1,247.5 ps at its output. Earlier runs: -376.2 ps before that change, -447.9 ps on the RTL before the merge-read fixes, -796.9 ps with the first version of the order queue, -454.6 ps on the complete controller before design review rows MC31 to MC36, -770.1 ps at the second attempt on the main path and -2,623.6 ps at the first | `make mc_synth` |
-| standard-cell area, macros excluded | none stated | 73,156.0 um2 on the final RTL: write queues 33,994.7, schedulers 10,143.4, DFI units 10,155.2, read queues 9,819.0, host units 5,674.4, registers 2,279.6, scrub 1,063.3, clear merge 13.8 (two instances of each per-subchannel unit), and 4,450.3 um2 of RAM tiles | `make mc_synth` |
+| worst setup slack at 400 MHz, slow corner, before placement | at least 0 | -382.2 ps (total negative slack -1,704,115 ps) on the final RTL. The worst path runs from the write queue's op queue through its data-ready flags and pick, the scheduler's issue, and the write queue's merge and allocation into its pick's age counters. ARREADY, which now needs two free read queue entries while the AR register is pushed, has +1,247.5 ps at its output. Earlier runs: -376.2 ps before that change, -447.9 ps on the RTL before the merge-read fixes, -796.9 ps with the first version of the order queue, -454.6 ps on the complete controller before design review rows MC31 to MC36, -770.1 ps at the second attempt on the main path and -2,623.6 ps at the first The write queue has since been retimed, and `make mc_synth` has not finished on that RTL (see the known issues). | `make mc_synth` |
+| standard-cell area, macros excluded | none stated | 73,156.0 um2 on the RTL before the write queue's retiming: write queues 33,994.7, schedulers 10,143.4, DFI units 10,155.2, read queues 9,819.0, host units 5,674.4, registers 2,279.6, scrub 1,063.3, clear merge 13.8 (two instances of each per-subchannel unit), and 4,450.3 um2 of RAM tiles | `make mc_synth` |
 
 The rate tests pass when the measured rate lies within four standard deviations of the
 specification's.
@@ -629,24 +521,26 @@ MC11 to MC24 of the design review) were fixed in the RTL or the specification.
 
 ## Release state
 
-This is not release 1.0, because the specification asks a release to pass `make pnr`, and
-after five runs it does not (see the layout section: `cml_blp` passes with its port budgets,
-the `cml_csr` row is stale since its CTRL, SWEEP and hash-mask registers moved into
-`cml_csr_bank`, `cml_mshr` misses by 14.8 ps, four units did not finish, and the assembly has
-not run).
-The other parts of a release are in place. Every feature of the specification is implemented,
-including the early return of read misses, and the proofs, the mutants, the victim checks and
-the netlist test pass on the final RTL. No hang and no undetected data corruption is known.
-The known loss of data is the detected one of a tag uncorrectable error in a DIRTY way, which
-SECDED cannot correct and which is reported through the error log and the interrupt. Besides
-the layout, the area share of the tracker, hash and search (4.82% against 4%) and the bank
-gain with random peers above about 40 write-backs per peer are missed and listed in the known
-issues. The die-model bank figure and the fill bandwidth are met.
+This is not release 1.0, because the specification asks a release to pass `make pnr`, and it
+does not. Of the slice's units, `cml_tag_pipe`, `cml_wbq`, `cml_csr` and `cml_blp` pass with
+their present files, `cml_mshr`, `cml_req_in` and `cml_data` have no finished layout of their
+present files, and the assembly has not run (see the layout section). Of the memory
+controller's units only `cml_mc_clear_merge` passes. `make synth` fails on the area share of
+the tracker, hash and search (4.87% against 4%) and on the controller's clock.
+The other parts of a release are in place for the slice. Every feature of the specification is
+implemented, including the early return of read misses, and the proofs, the mutants, the
+victim checks and the tests pass on the final RTL. No hang and no undetected data corruption is
+known. The known loss of data is the detected one of a tag uncorrectable error in a DIRTY way,
+which SECDED cannot correct and which is reported through the error log and the interrupt.
+Besides the layout, the area share and the bank gain with random peers above about 40
+write-backs per peer are missed and listed in the known issues. The die-model bank figure and
+the fill bandwidth are met.
 
 The memory controller has no release. Every feature of its architecture is built, wired into
-`cml_mc` and tested at the top level, and the system test with the slice runs in CI. It misses
-400 MHz in `make mc_synth`, has no coverage figure, no proof and no layout (`make mc_pnr` does not
-exist yet), and the known issues list what else is open.
+`cml_mc` and tested at the top level, its synthesized netlist runs a top-level test in
+`make netlist`, and the system test with the slice runs in CI. It misses 400 MHz in
+`make mc_synth`, has no coverage figure, no proof and no passing layout, and the known issues
+list what else is open.
 
 ## Known issues
 
@@ -656,12 +550,12 @@ None of the rows is a hang.
 
 | test or item | reason |
 |---|---|
-| area share | Missed at 4.82% in `make synth` (986.7 of 20,465.5 um2), 168.1 um2 above the 4% target. The count covers every module that serves only the tracker, the hash and the search: `cml_blp` with its sweep, `cml_repl_search` with its hashes, the CTRL, SWEEP and hash-mask registers with their write and read-back (`cml_csr_bank`, 218.2 um2, of which 105.3 are its 289 flops) and the lane selection with the pass length (`cml_tag_lanes`, 42.3 um2). Outside the count are the victim move in `cml_repl` (about 1 um2 when that unit is synthesized alone) and one bit of the pass step counter. Counted this way the first run gave 5.03%, and one way to shrink it (one-hot selects for the mask read-back and the lane tags, lane tags narrowed to the hashed bits) gave 4.82%. Small rewrites of these modules moved their area by about 20 um2 either way after ABC, so the rest of the gap needs a smaller tracker, search or hash, which is an architecture change. Two `make synth` runs of unchanged RTL have differed by up to 30 um2 in other units. |
+| area share | Missed at 4.87% in `make synth` on the final RTL (1,003.7 of 20,611.9 um2), 179.2 um2 above the 4% target. The count covers every module that serves only the tracker, the hash and the search: `cml_blp` with its sweep, `cml_repl_search` with its hashes, the CTRL, SWEEP and hash-mask registers with their write and read-back (`cml_csr_bank`, 239.0 um2 in this run) and the lane selection with the pass length (`cml_tag_lanes`, 42.9 um2). Outside the count are the victim move in `cml_repl` and one bit of the pass step counter. Its 619 flops (225.6 um2) are all fixed by the specification: 256 tracker bits, a 1-bit CTRL, a 16-bit SWEEP and eight 34-bit hash masks, none of them reserved. Trials, each module synthesized alone with the flow's settings: a bank hash over pairs of address bits with shared XORs (net +2 um2), the reset folded into each register's enable in `cml_csr_bank` (+13 um2), and each row of the tracker lookup in a module of its own (-27 um2 for the four lanes). The last was not applied, because it changes `cml_tag_pipe`, whose layout passed in this run, and would not reach 4% alone. The rest of the gap needs a smaller tracker, search or hash, which is an architecture change. Runs of unchanged RTL have differed by up to 30 um2 in one module (`cml_csr_bank` gave 218.2 um2 before and 239.0 now with the same RTL), and the data array's new port register adds 576 flops to the total. |
 | bank figure with random peers | With die-model peers, the target case, the gain is +29.8% to +31.2% at every rate of `make bank_rates` and above +20% at every rate its search tried (+29.8% at 999). With random peers, one slice with the search among fifteen without it, the +20% target is met at 40 write-backs per peer (+21.2%) and missed from some rate between 40 and 100 upward: +14.9% at 100, +10.1% at 200 and +4.1% at 676 in `make bank_rates`, and +6.95% at 333 and +2.41% at 999 in its search. The gain then comes from the slice's own share of each queue, which shrinks as the peers write more. |
-| layout | `make pnr` does not pass after five runs. `cml_blp` passes with its row and kept abstract committed. `cml_csr` passed too, and its row is stale since its registers for the tracker, hash and search moved into `cml_csr_bank`. In the fifth run `cml_mshr` completed for the first time and misses WC setup by 14.8 ps on a feed-through between units (its row is committed), `cml_data` reached global route at -1.7 ps with its clock tree fixed, `cml_req_in` was stopped in detailed route after global route at -28.9 ps, and `cml_tag_pipe` and `cml_wbq` were not started. The assembly has never run. Apart from `cml_mshr`, no unit has had a complete run with the present settings, so the limit of two complete runs is not yet reached for them. |
-| port budgets between units | The budgets come from the units as synthesized and timed alone with no wires. Each unit's share of a path gets 50 ps and is then multiplied by 1.14, the largest factor with which every path between units fits the period with 150 ps per wire (`make pnr_budgets`). The tracker lookup from `cml_tag_pipe` through `cml_mshr` and back sets that factor, and the tracker check from `cml_req_in` through `cml_mshr` and back is nearly as long, so each unit on them has little more than its synthesized delay. After global route `cml_mshr` missed its budget by 5.2 ps at `o_check_set_full`, `cml_wbq` by 17.5 ps at `o_cam_idx` (the lookup of the write-back buffer), and `cml_tag_pipe` kept 1.5 ps (`make pnr`, global-route parasitics). If these paths miss after layout, a register on them in the RTL is the fix, not a wider budget. The minimum delays are not derived, so 20 ps stands for every neighbour, while a RAM tile needs 50 ps of hold at its data pins. In `cml_wbq` every one of the 266 hold violations at BC after clock tree synthesis ran from an input port into a tile data pin, and repair inserted 849 hold buffers (`make pnr`, this run). A derived minimum delay or a register on those ports in the RTL is the fix. |
+| layout | `make pnr` does not pass. `cml_tag_pipe`, `cml_wbq`, `cml_csr` and `cml_blp` pass with their present files (rows and abstracts committed). `cml_data` misses by -307.9 ps after global route on `i_fill` to `o_fill_ready`, and `cml_req_in` by -22.8 ps on `i_wdb_rd_idx` to `o_wdb_rd_data`; both were stopped there at the end of the session and their rows say so. `cml_mshr`, with the registered tracker check, was in detailed route at the end of the session (+46.0 ps after global route), and its committed row is the stale one of the RTL before that change (-14.8 ps at WC). For the tracker check, the write-back buffer lookup and the data array's buffer read, this was the first layout after their fixes in the RTL; the two remaining misses need registers of their own. The assembly has never run. The controller's layout is its own row below. |
+| port budgets between units | The budgets come from the units as synthesized and timed alone with no wires. Each unit's share of a path gets 50 ps and is then multiplied by 1.14, the largest factor with which every path between units fits the period with 150 ps per wire (`make pnr_budgets`). They were generated before the tracker check answer, the data array's buffer read and the write-back buffer lookup were registered or shortened, and not generated again, so they hold the old split of each path. Against them, as synthesized alone, the thinnest paths left are `o_fill_ready` of `cml_data` (60.0 ps), `o_op_valid` (72.0 ps) and `o_resv_mask` (79.1 ps, the T1 lookup from `cml_tag_pipe`) of `cml_mshr`, `o_wdb_rd_data` of `cml_req_in` (92.5 ps) and `o_cam_hit` of `cml_wbq` (170.0 ps), where layout has lost 90 to 200 ps before. If they miss after layout, a register on them in the RTL is the fix, not a wider budget. The minimum delays are not derived, so 20 ps stands for every neighbour, while a RAM tile needs 50 ps of hold at its data pins. In `cml_wbq` most hold violations after clock tree synthesis run from an input port into a tile data pin, and repair inserts hundreds of buffers there. A register on those ports would cost 294 flops and a cycle on landing and forwarding and still need hold buffers, so it was not added. |
 | reference pin on outputs | OpenSTA takes the reference pin's late arrival on setup paths and its early arrival on hold paths. For an output that is the optimistic side of the capture edge, by the spread between the pin's early and late arrival within one corner (12.0 ps at WC and 6.9 ps at BC after clock tree synthesis in `cml_csr`). The 20 ps hold margin of the repair covers it for hold, and for setup it is not modelled. |
-| layout results record | The hash in `syn/pnr_results.tsv` covers a unit's RTL, `syn/config.mk`, the SDC, the Tcl helpers, the sign-off script and the unit's own files in `syn/units`, but not the flow scripts, the tools or the PDK, so a row stays current across a tool update. A change to a shared file makes every row stale. The RTL files are found by the `cml_` names that each file uses, so a name in a string also counts, which can only make a row stale too early. The hold-buffer count that `syn/post_cts.tcl` and the sign-off print counts instances named `hold*` and comes out below the resizer's own count (245 against 2,808 in `cml_data`), so the figures here are the resizer's. It will be corrected with the next change to the shared files. |
+| layout results record | The hash in `syn/pnr_results.tsv` covers a unit's RTL, `syn/config.mk`, the SDC, the Tcl helpers, the sign-off script and the unit's own files in `syn/units`, but not the flow scripts, the tools or the PDK, so a row stays current across a tool update. A change to a shared file makes every row stale. The RTL files are found by the `cml_` names that each file uses, so a name in a string also counts, which can only make a row stale too early. The hold-buffer count that `syn/post_cts.tcl` and the sign-off print counts instances named `hold*` and comes out below the resizer's own count (245 against 2,808 in `cml_data` in an earlier run), so the resizer's log is the figure to read. The count is not corrected. |
 | bounded front-end proof | The proof of `cml_req_in` (B order per ID, and the issue-stage and FIFO rules inside it) is bounded at 12 cycles after reset, because its k-induction did not finish in 300 s. The write data buffer is a black box in that proof, so W data is checked by simulation only. The other proofs are unbounded. |
 | WBQ data in the proofs | The WBQ proof cuts out its beat banks and decoder, so the data sent on W and its error flags are checked by simulation only. |
 | mutant M08 | Waived in the table. It changes the reset value of `search_r`, which is only read in lane cycles, and every lane cycle follows a load since reset. That assumption is now the assertion `a_search_loaded`, run in every simulation. eqy (sby strategy, depth 8) did not prove it: with `search_r` matched its partition is not equivalent, and with it unmatched the partition of `o_move` is not equivalent, because a partition sees the load input as free. M15, waived before, is now killed by the WBQ's invariant that a free entry holds no pin. On M15, eqy proved 525 of 768 partitions in 25 minutes without deciding the rest. |
@@ -679,11 +573,14 @@ None of the rows is a hang.
 | fill beats share one input buffer | A fill beat that waits for its victim op, or for a place for an early burst while a committed burst still holds one, holds RREADY low for every ID. Both waits are bounded, because victim ops never wait for fills and a committed burst waits only for the slave's RREADY. |
 | error counts with more than four reads outstanding | A read that allocates a tracker is replayed from the array when all four places for early bursts hold uncommitted bursts, and its poisoned or uncorrectable beats then add one `ERR_DATA_UE` each that a read served from its fill does not log. Counts of one injected error are exact only with at most four reads outstanding, as the interface specification states. `fwd_errors_deep` checks the range. |
 | read-modify-write | A partial write hit holds later ops of its set and way until its write is done, so a stream of partial-write hits runs at two thirds of the pass rate. |
+| write stream issue rate | Since the tracker check answer is registered, a source whose candidate issues sits out the next pick, because only the AR queue shows the entry behind its head. A stream of writes with no reads behind it therefore enters the tag pipeline at one pass every four cycles instead of two, and a run of reads from the ID wait buffer alone does the same. A probe outside the test list (400 full-line write hits, no AW or W gaps) measured 4.00 cycles a pass against 2.00 on the RTL before the change. No figure of the specification covers write throughput, and every figure that `make test` measures still meets its target. Giving the AW queue and the wait buffer their next entry, as the AR queue has, is the fix, and it changes `cml_req_in`. |
 | tag error reporting | One tag error event is logged per pass, so a row with two bad entries is under-counted. |
 | poisoned word with a further bit error | Decodes as correctable and is miscorrected, the usual limit of SECDED. |
 | line coverage | Verilator counts statement blocks, so continuous assignments are not measured by `make coverage`. |
 | netlist test payloads | `make netlist` checks response and address fields (`o_s_bresp`, `o_s_rresp`, `o_s_rlast`, the IDs, `o_hint_bank`, the master address and data) only while their valid is high. They are unknown until first use after reset, which AXI allows. |
-| memory controller: clock | `make mc_synth` misses 400 MHz at the slow corner before placement after its two attempts: -2,623.6 ps at the first, -770.1 ps at the second (total negative slack from -46,953,232 to -9,874,367 ps), so the miss is listed here. For the second attempt the scheduler's timing counters update from the registered command one cycle later, with the flags of the next cycle masked by a shallow decode of that command, the write queue's pick is registered, and the scheduler no longer rechecks the read queue's pick. The worst path now runs inside the write queue and the read queue: write data buffer state, write queue data ready, the read queue's copy-ready and pick, the scheduler's choice, the write queue's merge and allocation on the same cycle's issue, into its pick's age counters. The -770.1 ps was measured on the main path with the new scheduler. On the complete controller the figure is -454.6 ps (total -2,698,443 ps), with the worst path from the write queue's op queue through its data-ready flags, its pick, the scheduler's issue and its merge and allocation into the pick's age counters. With the fixes of design review rows MC31 to MC38 the figure was -376.2 ps (total -2,660,016 ps), and on the final RTL, with the fix of MC39, it is -382.2 ps (total -1,704,115 ps) with the same worst path. |
+| memory controller: clock | `make mc_synth` misses 400 MHz at the slow corner before placement after its two attempts: -2,623.6 ps at the first, -770.1 ps at the second (total negative slack from -46,953,232 to -9,874,367 ps), so the miss is listed here. For the second attempt the scheduler's timing counters update from the registered command one cycle later, with the flags of the next cycle masked by a shallow decode of that command, the write queue's pick is registered, and the scheduler no longer rechecks the read queue's pick. The worst path now runs inside the write queue and the read queue: write data buffer state, write queue data ready, the read queue's copy-ready and pick, the scheduler's choice, the write queue's merge and allocation on the same cycle's issue, into its pick's age counters. The -770.1 ps was measured on the main path with the new scheduler. On the complete controller the figure is -454.6 ps (total -2,698,443 ps), with the worst path from the write queue's op queue through its data-ready flags, its pick, the scheduler's issue and its merge and allocation into the pick's age counters. With the fixes of design review rows MC31 to MC38 the figure was -376.2 ps (total -2,660,016 ps), and on the final RTL, with the fix of MC39, it is -382.2 ps (total -1,704,115 ps) with the same worst path. Since then the write queue has been retimed without a change at its ports (the pick's withdraw from a register, the issue last in the intake logic, a live flag per line-write slot). The flow's synthesis of one subchannel without the host, timed with OpenSTA, went from -386.8 ps on the old RTL to -79.3 ps with the first two of these changes, with the next worst paths from the write data buffer state through the read queue's copy-ready and pick, the scheduler's choice and its bank event into the write queue's `row_hit_r` and the read queue's `hit_r`. `make mc_synth` on the final RTL was started and had not finished at the end of the session, so -382.2 ps stays the figure of `make mc_synth`, for the RTL before the retiming. |
+| memory controller: layout | `make pnr` lays out the controller unit by unit (the layout section) and does not pass. Only `cml_mc_clear_merge` has a passing row. The port budgets do not fit the period on the RTL they were generated from (every unit's delay would have to shrink to 0.69 of its synthesized value on the path through the write queue's pick and the scheduler), and they have not been generated again since the write queue was retimed. The write queue (135,883 cells) is far past the 40,000 cells at which the specification allows a reduced size, and the RTL has no reduced-size define. The scheduler, the DFI unit and the read queue are just past the limit and would be laid out whole. `cml_mc_scrub`, `cml_mc_csr` and `cml_mc_host` were taken through placement only (+429.5, +142.9 and -31.9 ps after placement), and the write queue, the read queue, the scheduler and the DFI unit were not started. No assembly is built for the controller, so the paths between its units are checked by the budgets only. |
+| memory controller: X in an RTL-level netlist | While the controller's gate-level test was written, it ran on a netlist that Yosys wrote from the RTL without synthesis (read_slang, proc, flatten) in Icarus. There, the read queue's push-hit flags went unknown at the edge that took the first read, and then its pick and the scheduler's command, and the test stopped at its watchdog. The synthesized netlist of `make mc_synth` runs the same test with every control output known. The cause was not traced. |
 | memory controller: mutants | The controller's 30 rows (M40 to M69, draw 5, 15 in control logic) run in `make mutants`: 28 killed and 2 waived (M40, M59), each a reset value that no reachable state reads. Two of the killed rows (M47, M48) survived the first run and are now killed by assertions added for them in the write queue (the data RAM is enabled only for an access, a free entry waits for no merge read). The limit of two waivers is counted per block, so the slice and the controller have two each. Neither waiver was tried with eqy. |
 | memory controller: coverage and proofs | `make coverage` and `make formal` cover only the slice. No line, branch or cover-point figure and no proof exists for the controller. |
 | memory controller: writes below the drain mark | Once a drain has ended at the low watermark, the writes left in the queue issue only when no host read waits, so under a steady read stream they can stay queued without bound. The data is still correct, because reads are served from the queue, but its bank clear waits as long. |
@@ -711,4 +608,4 @@ None of the rows is a hang.
 | memory controller: testbench build times | `cml_mc_ddr5_model_tb` and `cml_mc_csr_tb` take about 4 and 3 minutes to build with Verilator, because their tasks are called from many places and Verilator copies a task's body into each. The host testbench had the same cause and now builds in under a minute. |
 | mutant table line numbers | 33 rows of the mutant table (slice and controller) give line numbers that later changes moved. `make mutants` finds each row's line by its text and prints the move, and it found every row's line in the CI run. |
 | system test | `sys` runs no reset in traffic and no DRAM fault injection, and no fault was planted to show that its split or clear checks catch a broken path. It seeds and reads DRAM through the subchannel model's back door, and checks the clears from start to end, not each one's timing against its WR. |
-| CI length | The CI run took 15 min 56 s on 8 cores, with one synthesis run of 2 cores beside it. On 2 cores it has not been measured. The controller's subchannel-model and register unit testbenches are among the longest builds (see their row). |
+| CI length | The last CI run took 44 min 40 s on 8 cores shared with three layouts and a controller synthesis (load average 8 to 20), against 15 min 56 s in an earlier run with one synthesis beside it. It has not been measured on a machine of its own since, nor on 2 cores. The controller's subchannel-model and register unit testbenches are among the longest builds (see their row). |
