@@ -325,7 +325,7 @@ route, on a machine shared with simulations and a controller synthesis.
 | `cml_wbq` | signed off | 16,430 and 14 macros | +67.0 | +56.3 | +170.1 | +15.1 | 0 | 0 | passes, 89.5 minutes, 6.5 GB |
 | `cml_csr` | signed off | 3,942 | +244.9 | +32.0 | +350.9 | +23.4 | 0 | 0 | passes, 20.4 minutes |
 | `cml_blp` | signed off | 2,120 | +461.4 | +59.0 | +542.8 | +27.9 | 0 | 0 | passes, 16.1 minutes |
-| `cml_mshr` | detailed route, in its third iteration at the end of the session (1,645 violations after the second) | | +46.0 after global route | | | | | | not finished: the worst path after global route is `i_cam_line` to `o_resv_mask`, the T1 lookup from `cml_tag_pipe`; no hold buffer after clock tree synthesis |
+| `cml_mshr` | signed off | 35,482 | +47.9 | +56.4 | +206.9 | +31.8 | 0 | 0 | passes, 154.4 minutes, 11.6 GB |
 | `cml_data` | global route, then stopped at the end of the session | | -307.9 after global route | | | | | | fails: `i_fill` to `o_fill_ready`, 1,334 hold buffers after clock tree synthesis |
 | `cml_req_in` | global route, then stopped at the end of the session | | -22.8 after global route | | | | | | fails: `i_wdb_rd_idx` to `o_wdb_rd_data` |
 
@@ -522,9 +522,9 @@ MC11 to MC24 of the design review) were fixed in the RTL or the specification.
 ## Release state
 
 This is not release 1.0, because the specification asks a release to pass `make pnr`, and it
-does not. Of the slice's units, `cml_tag_pipe`, `cml_wbq`, `cml_csr` and `cml_blp` pass with
-their present files, `cml_mshr`, `cml_req_in` and `cml_data` have no finished layout of their
-present files, and the assembly has not run (see the layout section). Of the memory
+does not. Of the slice's units, `cml_tag_pipe`, `cml_mshr`, `cml_wbq`, `cml_csr` and `cml_blp`
+pass with their present files, `cml_req_in` and `cml_data` miss after global route, and the
+assembly has not run (see the layout section). Of the memory
 controller's units only `cml_mc_clear_merge` passes. `make synth` fails on the area share of
 the tracker, hash and search (4.87% against 4%) and on the controller's clock.
 The other parts of a release are in place for the slice. Every feature of the specification is
@@ -552,7 +552,7 @@ None of the rows is a hang.
 |---|---|
 | area share | Missed at 4.87% in `make synth` on the final RTL (1,003.7 of 20,611.9 um2), 179.2 um2 above the 4% target. The count covers every module that serves only the tracker, the hash and the search: `cml_blp` with its sweep, `cml_repl_search` with its hashes, the CTRL, SWEEP and hash-mask registers with their write and read-back (`cml_csr_bank`, 239.0 um2 in this run) and the lane selection with the pass length (`cml_tag_lanes`, 42.9 um2). Outside the count are the victim move in `cml_repl` and one bit of the pass step counter. Its 619 flops (225.6 um2) are all fixed by the specification: 256 tracker bits, a 1-bit CTRL, a 16-bit SWEEP and eight 34-bit hash masks, none of them reserved. Trials, each module synthesized alone with the flow's settings: a bank hash over pairs of address bits with shared XORs (net +2 um2), the reset folded into each register's enable in `cml_csr_bank` (+13 um2), and each row of the tracker lookup in a module of its own (-27 um2 for the four lanes). The last was not applied, because it changes `cml_tag_pipe`, whose layout passed in this run, and would not reach 4% alone. The rest of the gap needs a smaller tracker, search or hash, which is an architecture change. Runs of unchanged RTL have differed by up to 30 um2 in one module (`cml_csr_bank` gave 218.2 um2 before and 239.0 now with the same RTL), and the data array's new port register adds 576 flops to the total. |
 | bank figure with random peers | With die-model peers, the target case, the gain is +29.8% to +31.2% at every rate of `make bank_rates` and above +20% at every rate its search tried (+29.8% at 999). With random peers, one slice with the search among fifteen without it, the +20% target is met at 40 write-backs per peer (+21.2%) and missed from some rate between 40 and 100 upward: +14.9% at 100, +10.1% at 200 and +4.1% at 676 in `make bank_rates`, and +6.95% at 333 and +2.41% at 999 in its search. The gain then comes from the slice's own share of each queue, which shrinks as the peers write more. |
-| layout | `make pnr` does not pass. `cml_tag_pipe`, `cml_wbq`, `cml_csr` and `cml_blp` pass with their present files (rows and abstracts committed). `cml_data` misses by -307.9 ps after global route on `i_fill` to `o_fill_ready`, and `cml_req_in` by -22.8 ps on `i_wdb_rd_idx` to `o_wdb_rd_data`; both were stopped there at the end of the session and their rows say so. `cml_mshr`, with the registered tracker check, was in detailed route at the end of the session (+46.0 ps after global route), and its committed row is the stale one of the RTL before that change (-14.8 ps at WC). For the tracker check, the write-back buffer lookup and the data array's buffer read, this was the first layout after their fixes in the RTL; the two remaining misses need registers of their own. The assembly has never run. The controller's layout is its own row below. |
+| layout | `make pnr` does not pass. `cml_tag_pipe`, `cml_mshr`, `cml_wbq`, `cml_csr` and `cml_blp` pass with their present files (rows and abstracts committed). `cml_data` misses by -307.9 ps after global route on `i_fill` to `o_fill_ready`, and `cml_req_in` by -22.8 ps on `i_wdb_rd_idx` to `o_wdb_rd_data`; both were stopped there at the end of the session and their rows say so. For the tracker check, the write-back buffer lookup and the data array's buffer read, this was the first layout after their fixes in the RTL; the two remaining misses need registers of their own. The assembly has never run. The controller's layout is its own row below. |
 | port budgets between units | The budgets come from the units as synthesized and timed alone with no wires. Each unit's share of a path gets 50 ps and is then multiplied by 1.14, the largest factor with which every path between units fits the period with 150 ps per wire (`make pnr_budgets`). They were generated before the tracker check answer, the data array's buffer read and the write-back buffer lookup were registered or shortened, and not generated again, so they hold the old split of each path. Against them, as synthesized alone, the thinnest paths left are `o_fill_ready` of `cml_data` (60.0 ps), `o_op_valid` (72.0 ps) and `o_resv_mask` (79.1 ps, the T1 lookup from `cml_tag_pipe`) of `cml_mshr`, `o_wdb_rd_data` of `cml_req_in` (92.5 ps) and `o_cam_hit` of `cml_wbq` (170.0 ps), where layout has lost 90 to 200 ps before. If they miss after layout, a register on them in the RTL is the fix, not a wider budget. The minimum delays are not derived, so 20 ps stands for every neighbour, while a RAM tile needs 50 ps of hold at its data pins. In `cml_wbq` most hold violations after clock tree synthesis run from an input port into a tile data pin, and repair inserts hundreds of buffers there. A register on those ports would cost 294 flops and a cycle on landing and forwarding and still need hold buffers, so it was not added. |
 | reference pin on outputs | OpenSTA takes the reference pin's late arrival on setup paths and its early arrival on hold paths. For an output that is the optimistic side of the capture edge, by the spread between the pin's early and late arrival within one corner (12.0 ps at WC and 6.9 ps at BC after clock tree synthesis in `cml_csr`). The 20 ps hold margin of the repair covers it for hold, and for setup it is not modelled. |
 | layout results record | The hash in `syn/pnr_results.tsv` covers a unit's RTL, `syn/config.mk`, the SDC, the Tcl helpers, the sign-off script and the unit's own files in `syn/units`, but not the flow scripts, the tools or the PDK, so a row stays current across a tool update. A change to a shared file makes every row stale. The RTL files are found by the `cml_` names that each file uses, so a name in a string also counts, which can only make a row stale too early. The hold-buffer count that `syn/post_cts.tcl` and the sign-off print counts instances named `hold*` and comes out below the resizer's own count (245 against 2,808 in `cml_data` in an earlier run), so the resizer's log is the figure to read. The count is not corrected. |
