@@ -381,13 +381,12 @@ no such define yet. The scheduler and the DFI unit have no size parameter that l
 per-bank timers, refresh management or ECC whole, and they pass the limit by 3.6% and 1.1%.
 
 The budget generator takes the top module's own logic between units (the write queue look-up
-from the host and the scrub, the read beats to the scrub) as 50 ps on the path. On the RTL
-before the write queue's pick withdraw and intake were retimed, the version from which the
-committed files were generated, it finds no budget that fits: every unit's delay would have to shrink to 0.69 of its
-synthesized value, on the path from the write queue's pick through the scheduler's bank events
-and back, which is the path that misses in `make mc_synth`. The budget files are written with
-that factor, so a unit on the path cannot pass its checks until the RTL is fixed.
-`make mc_pnr_budgets` has not been run on the retimed write queue.
+from the host and the scrub, the read beats to the scrub) as 50 ps on the path. The committed
+budget files were generated from an earlier RTL of the write queue, on which it found no
+budget that fits: every unit's delay would have to shrink to 0.69 of its synthesized value, on
+the path from the write queue's pick through the scheduler's bank events and back. The files
+are written with that factor, so a unit on that path cannot pass its checks with them.
+`make mc_pnr_budgets` has not been run on the present RTL.
 
 What was run, with 2 threads:
 
@@ -508,8 +507,8 @@ Measured results, from `make test` on the final RTL (PHY read latency 16 nCK unl
 | error on the marked device plus one other device, not flagged | none | 0 at the top, 0 of 5,875,200 in the unit test | `mc8_marked_plus_one`, unit `cml_mc_ecc_tb` |
 | two-device errors miscorrected, unmarked | 8 of 255 per pair (3.14%) in the specification | 3.59% and 3.39% (8,192 words each); 91,800 of 2,926,125 in the unit test | `two_device_rate`, unit `cml_mc_ecc_tb` |
 | scrub write-back raced by host writes | the host's data survives | 8 of 8 directed rounds cancelled, random phases clean | `mc1_scrub_write_race` |
-| worst setup slack at 400 MHz, slow corner, before placement | at least 0 | -382.2 ps (total negative slack -1,704,115 ps) on the final RTL. The worst path runs from the write queue's op queue through its data-ready flags and pick, the scheduler's issue, and the write queue's merge and allocation into its pick's age counters. ARREADY, which now needs two free read queue entries while the AR register is pushed, has +1,247.5 ps at its output. Earlier runs: -376.2 ps before that change, -447.9 ps on the RTL before the merge-read fixes, -796.9 ps with the first version of the order queue, -454.6 ps on the complete controller before design review rows MC31 to MC36, -770.1 ps at the second attempt on the main path and -2,623.6 ps at the first The write queue has since been retimed, and `make mc_synth` has not finished on that RTL (see the known issues). | `make mc_synth` |
-| standard-cell area, macros excluded | none stated | 73,156.0 um2 on the RTL before the write queue's retiming: write queues 33,994.7, schedulers 10,143.4, DFI units 10,155.2, read queues 9,819.0, host units 5,674.4, registers 2,279.6, scrub 1,063.3, clear merge 13.8 (two instances of each per-subchannel unit), and 4,450.3 um2 of RAM tiles | `make mc_synth` |
+| worst setup slack at 400 MHz, slow corner, before placement | at least 0 | +64.0 ps, total negative slack 0 | `make mc_synth` |
+| standard-cell area, macros excluded | none stated | 73,982.5 um2: write queues 34,772.2, schedulers 10,170.7, DFI units 10,161.5, read queues 9,834.5, host units 5,674.4, registers 2,279.6, scrub 1,063.3, clear merge 13.8 (two instances of each per-subchannel unit), and 4,450.3 um2 of RAM tiles (write queues 2,966.9, host units 1,483.4) | `make mc_synth` |
 
 The rate tests pass when the measured rate lies within four standard deviations of the
 specification's.
@@ -526,7 +525,7 @@ does not. Of the slice's units, `cml_tag_pipe`, `cml_mshr`, `cml_wbq`, `cml_csr`
 pass with their present files, `cml_req_in` and `cml_data` miss after global route, and the
 assembly has not run (see the layout section). Of the memory
 controller's units only `cml_mc_clear_merge` passes. `make synth` fails on the area share of
-the tracker, hash and search (4.87% against 4%) and on the controller's clock.
+the tracker, hash and search (4.87% against 4%).
 The other parts of a release are in place for the slice. Every feature of the specification is
 implemented, including the early return of read misses, and the proofs, the mutants, the
 victim checks and the tests pass on the final RTL. No hang and no undetected data corruption is
@@ -538,9 +537,9 @@ the fill bandwidth are met.
 
 The memory controller has no release. Every feature of its architecture is built, wired into
 `cml_mc` and tested at the top level, its synthesized netlist runs a top-level test in
-`make netlist`, and the system test with the slice runs in CI. It misses 400 MHz in
-`make mc_synth`, has no coverage figure, no proof and no passing layout, and the known issues
-list what else is open.
+`make netlist`, and the system test with the slice runs in CI. It meets 400 MHz in
+`make mc_synth` before placement, but has no coverage figure, no proof and no passing layout,
+and the known issues list what else is open.
 
 ## Known issues
 
@@ -578,7 +577,6 @@ None of the rows is a hang.
 | poisoned word with a further bit error | Decodes as correctable and is miscorrected, the usual limit of SECDED. |
 | line coverage | Verilator counts statement blocks, so continuous assignments are not measured by `make coverage`. |
 | netlist test payloads | `make netlist` checks response and address fields (`o_s_bresp`, `o_s_rresp`, `o_s_rlast`, the IDs, `o_hint_bank`, the master address and data) only while their valid is high. They are unknown until first use after reset, which AXI allows. |
-| memory controller: clock | `make mc_synth` misses 400 MHz at the slow corner before placement after its two attempts: -2,623.6 ps at the first, -770.1 ps at the second (total negative slack from -46,953,232 to -9,874,367 ps), so the miss is listed here. For the second attempt the scheduler's timing counters update from the registered command one cycle later, with the flags of the next cycle masked by a shallow decode of that command, the write queue's pick is registered, and the scheduler no longer rechecks the read queue's pick. The worst path now runs inside the write queue and the read queue: write data buffer state, write queue data ready, the read queue's copy-ready and pick, the scheduler's choice, the write queue's merge and allocation on the same cycle's issue, into its pick's age counters. The -770.1 ps was measured on the main path with the new scheduler. On the complete controller the figure is -454.6 ps (total -2,698,443 ps), with the worst path from the write queue's op queue through its data-ready flags, its pick, the scheduler's issue and its merge and allocation into the pick's age counters. With the fixes of design review rows MC31 to MC38 the figure was -376.2 ps (total -2,660,016 ps), and on the final RTL, with the fix of MC39, it is -382.2 ps (total -1,704,115 ps) with the same worst path. Since then the write queue has been retimed without a change at its ports (the pick's withdraw from a register, the issue last in the intake logic, a live flag per line-write slot). The flow's synthesis of one subchannel without the host, timed with OpenSTA, went from -386.8 ps on the old RTL to -79.3 ps with the first two of these changes, with the next worst paths from the write data buffer state through the read queue's copy-ready and pick, the scheduler's choice and its bank event into the write queue's `row_hit_r` and the read queue's `hit_r`. `make mc_synth` on the final RTL was started and had not finished at the end of the session, so -382.2 ps stays the figure of `make mc_synth`, for the RTL before the retiming. |
 | memory controller: layout | `make pnr` lays out the controller unit by unit (the layout section) and does not pass. Only `cml_mc_clear_merge` has a passing row. The port budgets do not fit the period on the RTL they were generated from (every unit's delay would have to shrink to 0.69 of its synthesized value on the path through the write queue's pick and the scheduler), and they have not been generated again since the write queue was retimed. The write queue (135,883 cells) is far past the 40,000 cells at which the specification allows a reduced size, and the RTL has no reduced-size define. The scheduler, the DFI unit and the read queue are just past the limit and would be laid out whole. `cml_mc_scrub`, `cml_mc_csr` and `cml_mc_host` were taken through placement only (+429.5, +142.9 and -31.9 ps after placement), and the write queue, the read queue, the scheduler and the DFI unit were not started. No assembly is built for the controller, so the paths between its units are checked by the budgets only. |
 | memory controller: X in an RTL-level netlist | While the controller's gate-level test was written, it ran on a netlist that Yosys wrote from the RTL without synthesis (read_slang, proc, flatten) in Icarus. There, the read queue's push-hit flags went unknown at the edge that took the first read, and then its pick and the scheduler's command, and the test stopped at its watchdog. The synthesized netlist of `make mc_synth` runs the same test with every control output known. The cause was not traced. |
 | memory controller: mutants | The controller's 30 rows (M40 to M69, draw 5, 15 in control logic) run in `make mutants`: 28 killed and 2 waived (M40, M59), each a reset value that no reachable state reads. Two of the killed rows (M47, M48) survived the first run and are now killed by assertions added for them in the write queue (the data RAM is enabled only for an access, a free entry waits for no merge read). The limit of two waivers is counted per block, so the slice and the controller have two each. Neither waiver was tried with eqy. |
