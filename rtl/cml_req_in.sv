@@ -178,39 +178,69 @@ module cml_req_in
   assign ar_next_pass = read_pass(ar_next);
 
   // AW QUEUE
-  queued_req_t                           aw_request;
-  queued_req_t                           aw_head;
-  logic                                  aw_empty;
-  logic                                  aw_full;
-  logic                                  aw_pop;
-  logic                                  aw_push;
-  logic                                  aw_valid;
-  pass_t                                 aw_pass;
-  logic        [$clog2(AWQ_DEPTH+1)-1:0] aw_count;
+  // Built like the AR queue, so the write behind the head can be picked as the head leaves.
+  localparam int unsigned AWQ_COUNT_W = $clog2(AWQ_DEPTH + 1);
+  localparam int unsigned AWQ_REST_W = $clog2(AWQ_DEPTH);
 
-  assign aw_request  = check_request(i_s_awid, i_s_awaddr, i_s_awlen, i_s_awsize, i_s_awburst);
-  assign o_s_awready = i_rst_n && i_init_done && !aw_full;
-  assign aw_push     = i_s_awvalid && o_s_awready;
+  queued_req_t                   aw_request;
+  queued_req_t                   aw_head_r;
+  logic                          aw_head_valid_r;
+  queued_req_t                   aw_next;
+  logic                          aw_rest_empty;
+  logic                          aw_rest_full;
+  logic                          aw_rest_push;
+  logic                          aw_rest_pop;
+  logic        [ AWQ_REST_W-1:0] aw_rest_count;
+  logic                          aw_head_load;
+  logic                          aw_full;
+  logic                          aw_pop;
+  logic                          aw_push;
+  logic                          aw_valid;
+  logic                          aw_next_valid;
+  pass_t                         aw_pass;
+  pass_t                         aw_next_pass;
+  logic        [AWQ_COUNT_W-1:0] aw_count;
+
+  assign aw_request   = check_request(i_s_awid, i_s_awaddr, i_s_awlen, i_s_awsize, i_s_awburst);
+  assign aw_count     = AWQ_COUNT_W'(aw_head_valid_r) + AWQ_COUNT_W'(aw_rest_count);
+  assign aw_full      = 32'(aw_count) == AWQ_DEPTH;
+  assign o_s_awready  = i_rst_n && i_init_done && !aw_full;
+  assign aw_push      = i_s_awvalid && o_s_awready;
+  assign aw_head_load = !aw_head_valid_r || aw_pop;
+  assign aw_rest_pop  = aw_head_load && !aw_rest_empty;
+  assign aw_rest_push = aw_push && !(aw_head_load && aw_rest_empty);
 
   cml_fifo #(
       .WIDTH($bits(queued_req_t)),
-      .DEPTH(AWQ_DEPTH)
+      .DEPTH(AWQ_DEPTH - 1)
   ) u_aw_queue (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_push (aw_push),
+      .i_push (aw_rest_push),
       .i_data (aw_request),
-      .i_pop  (aw_pop),
-      .o_data (aw_head),
-      .o_empty(aw_empty),
-      .o_full (aw_full),
-      .o_count(aw_count)
+      .i_pop  (aw_rest_pop),
+      .o_data (aw_next),
+      .o_empty(aw_rest_empty),
+      .o_full (aw_rest_full),
+      .o_count(aw_rest_count)
   );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) aw_head_valid_r <= 1'b0;
+    else if (aw_head_load) aw_head_valid_r <= !aw_rest_empty || aw_push;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (aw_head_load) aw_head_r <= aw_rest_empty ? aw_request : aw_next;
+  end
 
   // WRITE DATA BUFFER
   logic     wdb_head_valid;
   wdb_idx_t wdb_head_idx;
   logic     wdb_head_full_line;
+  logic     wdb_next_valid;
+  wdb_idx_t wdb_next_idx;
+  logic     wdb_next_full_line;
 
   cml_req_wdb u_wdb (
       .i_clk            (i_clk),
@@ -225,8 +255,11 @@ module cml_req_in
       .o_head_idx       (wdb_head_idx),
       .o_head_full_line (wdb_head_full_line),
       .i_head_pop       (aw_pop),
-      .i_head_first_beat(aw_head.burst.first_beat),
-      .i_head_discard   (aw_head.error),
+      .i_head_first_beat(aw_head_r.burst.first_beat),
+      .i_head_discard   (aw_head_r.error),
+      .o_next_valid     (wdb_next_valid),
+      .o_next_idx       (wdb_next_idx),
+      .o_next_full_line (wdb_next_full_line),
       .i_rd_idx         (i_wdb_rd_idx),
       .o_rd_data        (o_wdb_rd_data),
       .o_rd_mask        (o_wdb_rd_mask),
@@ -234,17 +267,51 @@ module cml_req_in
       .i_release_idx    (i_wdb_release_idx)
   );
 
-  // A write is offered once its AW and the whole of its W burst are in.
-  assign aw_valid = !aw_empty && wdb_head_valid;
+  // A write is offered once its AW and the whole of its W burst are in. AW and W bursts pair
+  // in order, so the write behind the head takes the burst behind the oldest.
+  assign aw_valid      = aw_head_valid_r && wdb_head_valid;
+  assign aw_next_valid = !aw_rest_empty && wdb_next_valid;
 
-  always_comb begin
-    aw_pass           = '0;
-    aw_pass.kind      = aw_head.error ? PASS_WRITE_ERR : PASS_WRITE;
-    aw_pass.line      = aw_head.line;
-    aw_pass.id        = aw_head.id;
-    aw_pass.burst     = aw_head.burst;
-    aw_pass.wdb       = wdb_head_idx;
-    aw_pass.full_line = wdb_head_full_line && !aw_head.error;
+  function automatic pass_t write_pass(input queued_req_t request, input wdb_idx_t wdb,
+                                       input logic full_line);
+    pass_t pass;
+    pass           = '0;
+    pass.kind      = request.error ? PASS_WRITE_ERR : PASS_WRITE;
+    pass.line      = request.line;
+    pass.id        = request.id;
+    pass.burst     = request.burst;
+    pass.wdb       = wdb;
+    pass.full_line = full_line && !request.error;
+    return pass;
+  endfunction
+
+  assign aw_pass      = write_pass(aw_head_r, wdb_head_idx, wdb_head_full_line);
+  assign aw_next_pass = write_pass(aw_next, wdb_next_idx, wdb_next_full_line);
+
+  // MAINTENANCE STEP REGISTER
+  // A step is taken from the sequencer into this register, and the sequencer's next offer
+  // stands behind it, so a step can be picked in the cycle the one ahead of it issues. An offer
+  // into an empty register is shown to the pick in the same cycle, so a step waits no longer
+  // than it did without the register.
+  logic       maint_valid_r;
+  maint_req_t maint_r;
+  logic       maint_pop;
+  logic       maint_load;
+  logic       maint_head_valid;
+  maint_req_t maint_head;
+
+  assign maint_load       = !maint_valid_r || maint_pop;
+  assign o_maint_accept   = i_maint_valid && maint_load;
+  assign maint_head_valid = maint_valid_r || i_maint_valid;
+  assign maint_head       = maint_valid_r ? maint_r : i_maint;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) maint_valid_r <= 1'b0;
+    else if (maint_load) maint_valid_r <= i_maint_valid;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (o_maint_accept) maint_r <= i_maint;
   end
 
   // B QUEUE
@@ -294,10 +361,14 @@ module cml_req_in
       .o_ar_pop          (ar_pop),
       .i_aw_valid        (aw_valid),
       .i_aw_pass         (aw_pass),
+      .i_aw_next_valid   (aw_next_valid),
+      .i_aw_next_pass    (aw_next_pass),
       .o_aw_pop          (aw_pop),
-      .i_maint_valid     (i_maint_valid),
-      .i_maint           (i_maint),
-      .o_maint_accept    (o_maint_accept),
+      .i_maint_valid     (maint_head_valid),
+      .i_maint           (maint_head),
+      .i_maint_next_valid(maint_valid_r && i_maint_valid),
+      .i_maint_next      (i_maint),
+      .o_maint_pop       (maint_pop),
       .i_slot_free       (i_slot_free),
       .o_pass_valid      (o_pass_valid),
       .o_pass            (o_pass),
@@ -445,6 +516,14 @@ module cml_req_in
   assert property (@(posedge i_clk) !i_rst_n || !ar_rest_push || !ar_rest_full);
   a_ar_pop_head :
   assert property (@(posedge i_clk) !i_rst_n || !ar_pop || ar_valid_r);
+  a_aw_head_first :
+  assert property (@(posedge i_clk) !i_rst_n || aw_head_valid_r || aw_rest_empty);
+  a_aw_rest_room :
+  assert property (@(posedge i_clk) !i_rst_n || !aw_rest_push || !aw_rest_full);
+  a_aw_pop_head :
+  assert property (@(posedge i_clk) !i_rst_n || !aw_pop || aw_valid);
+  a_maint_pop_head :
+  assert property (@(posedge i_clk) !i_rst_n || !maint_pop || maint_valid_r);
 `endif
 
 endmodule

@@ -15,10 +15,14 @@ module cml_req_issue
     output logic       o_ar_pop,
     input  logic       i_aw_valid,
     input  pass_t      i_aw_pass,
+    input  logic       i_aw_next_valid,     // write behind the AW head
+    input  pass_t      i_aw_next_pass,
     output logic       o_aw_pop,
     input  logic       i_maint_valid,
     input  maint_req_t i_maint,
-    output logic       o_maint_accept,
+    input  logic       i_maint_next_valid,  // step behind the one offered
+    input  maint_req_t i_maint_next,
+    output logic       o_maint_pop,
 
     // PASS ISSUE
     input  logic  i_slot_free,
@@ -103,6 +107,9 @@ module cml_req_issue
   logic        [ID_WAIT_DEPTH-1:0] wait_pending;
   logic        [ID_WAIT_DEPTH-1:0] wait_ready;
   logic        [       WAIT_W-1:0] wait_pick_idx;
+  logic        [ID_WAIT_DEPTH-1:0] wait_ready_next;
+  logic        [       WAIT_W-1:0] wait_next_idx;
+  logic        [       WAIT_W-1:0] cand_wait_idx_r;  // wait entry of the candidate
   logic                            wait_full;
   logic                            wait_has_ar_id;
   logic                            wait_remove;
@@ -123,6 +130,17 @@ module cml_req_issue
     wait_pick_idx = '0;
     for (int entry = ID_WAIT_DEPTH - 1; entry >= 0; entry--) begin
       if (wait_ready[entry]) wait_pick_idx = WAIT_W'(entry);
+    end
+  end
+
+  // Oldest ready entry other than the candidate, for the pick in the cycle the candidate issues.
+  // Entries of one ID share a pending bit, so this is the next of the candidate's ID or an
+  // older entry of another ID.
+  always_comb begin
+    wait_next_idx = '0;
+    for (int entry = ID_WAIT_DEPTH - 1; entry >= 0; entry--) begin
+      wait_ready_next[entry] = wait_ready[entry] && WAIT_W'(entry) != cand_wait_idx_r;
+      if (wait_ready_next[entry]) wait_next_idx = WAIT_W'(entry);
     end
   end
 
@@ -154,8 +172,8 @@ module cml_req_issue
 
   // ROUND ROBIN PICK
   // The pick loads the candidate register when it is empty or in the cycle its candidate
-  // leaves. The AW, wait buffer and maintenance sources do not show their next entry, so a
-  // source whose candidate issues in this cycle sits out this pick.
+  // leaves. Every source shows the entry behind its candidate, so a source whose candidate
+  // issues offers its next entry to the same pick.
   logic        [SOURCES-1:0] source_ready;
   logic        [        1:0] rr_ptr_r;
   logic        [        1:0] rr_ptr_pick;
@@ -163,16 +181,35 @@ module cml_req_issue
   logic                      pick_valid;
   pass_t                     pick_pass;
   wait_entry_t               wait_pick_entry;
+  logic        [ WAIT_W-1:0] wait_load_idx;  // pick's entry after the buffer closes up
   logic                      issue_from_wait;
   logic                      issue_from_aw;
   logic                      issue_from_maint;
 
   assign source_ready[SRC_AR]    = ar_ready;
-  assign source_ready[SRC_WAIT]  = |wait_ready && !issue_from_wait;
-  assign source_ready[SRC_AW]    = i_aw_valid && !issue_from_aw;
-  assign source_ready[SRC_MAINT] = i_maint_valid && !issue_from_maint;
+  assign source_ready[SRC_WAIT]  = issue_from_wait ? |wait_ready_next : |wait_ready;
+  assign source_ready[SRC_AW]    = issue_from_aw ? i_aw_next_valid : i_aw_valid;
+  assign source_ready[SRC_MAINT] = issue_from_maint ? i_maint_next_valid : i_maint_valid;
   assign pick_valid              = |source_ready;
-  assign wait_pick_entry         = wait_entry_r[wait_pick_idx];
+
+  always_comb begin
+    if (issue_from_wait) begin
+      wait_pick_entry = wait_entry_r[wait_next_idx];
+      wait_load_idx   = wait_next_idx - WAIT_W'(wait_next_idx > cand_wait_idx_r);
+    end else begin
+      wait_pick_entry = wait_entry_r[wait_pick_idx];
+      wait_load_idx   = wait_pick_idx;
+    end
+  end
+
+  function automatic pass_t maint_pass(input maint_req_t step);
+    pass_t pass;
+    pass      = '0;
+    pass.kind = step.invalidate ? PASS_CLEAN_INV : PASS_CLEAN;
+    pass.line = make_line('0, step.set);
+    pass.way  = step.way;
+    return pass;
+  endfunction
 
   always_comb begin
     pick_source = source_e'(rr_ptr_pick);
@@ -191,12 +228,8 @@ module cml_req_issue
         pick_pass.id    = wait_pick_entry.id;
         pick_pass.burst = wait_pick_entry.burst;
       end
-      SRC_AW:  pick_pass = i_aw_pass;
-      SRC_MAINT: begin
-        pick_pass.kind = i_maint.invalidate ? PASS_CLEAN_INV : PASS_CLEAN;
-        pick_pass.line = make_line('0, i_maint.set);
-        pick_pass.way  = i_maint.way;
-      end
+      SRC_AW:  pick_pass = issue_from_aw ? i_aw_next_pass : i_aw_pass;
+      SRC_MAINT: pick_pass = maint_pass(issue_from_maint ? i_maint_next : i_maint);
       default: pick_pass = '0;
     endcase
   end
@@ -210,13 +243,12 @@ module cml_req_issue
   logic                 cand_load;
   logic                 cand_leave;
   source_e              cand_source_r;
-  logic    [WAIT_W-1:0] cand_wait_idx_r;
   pass_t                cand_pass_r;
 
   always_ff @(posedge i_clk) begin
     if (cand_load) begin
       cand_source_r   <= pick_source;
-      cand_wait_idx_r <= wait_pick_idx;
+      cand_wait_idx_r <= wait_load_idx;
       cand_pass_r     <= pick_pass;
     end
   end
@@ -304,7 +336,7 @@ module cml_req_issue
   assign o_mshr_check_line = cand_pass_r.line;
   assign o_ar_pop          = ar_pop;
   assign o_aw_pop          = issue_from_aw;
-  assign o_maint_accept    = issue_from_maint;
+  assign o_maint_pop       = issue_from_maint;
   assign wait_remove       = issue_from_wait;
 
   // WAIT BUFFER UPDATE
@@ -539,7 +571,7 @@ module cml_req_issue
   always_ff @(posedge i_clk) begin
     maint_last_r <= i_maint;
     if (!i_rst_n) maint_waiting_r <= 1'b0;
-    else maint_waiting_r <= i_maint_valid && !o_maint_accept;
+    else maint_waiting_r <= i_maint_valid && !o_maint_pop;
   end
 
   // Read order and holds
@@ -604,9 +636,17 @@ module cml_req_issue
   assert property (@(posedge i_clk)
     !i_rst_n || !(check_cycle && cand_source_r == SRC_AW)
       || i_aw_valid && i_aw_pass == cand_pass_r);
-  a_maint_cand_valid :
+  a_maint_cand_is_head :
   assert property (@(posedge i_clk)
-    !i_rst_n || !(check_cycle && cand_source_r == SRC_MAINT) || i_maint_valid);
+    !i_rst_n || !(check_cycle && cand_source_r == SRC_MAINT)
+      || i_maint_valid && maint_pass(i_maint) == cand_pass_r);
+  a_wait_cand_entry :
+  assert property (@(posedge i_clk)
+    !i_rst_n || !(check_cycle && cand_source_r == SRC_WAIT)
+      || wait_valid_r[cand_wait_idx_r]
+      && wait_entry_r[cand_wait_idx_r].line == cand_pass_r.line
+      && wait_entry_r[cand_wait_idx_r].id == cand_pass_r.id
+      && wait_entry_r[cand_wait_idx_r].burst == cand_pass_r.burst);
   a_maint_hold :
   assert property (@(posedge i_clk)
     !i_rst_n || !maint_waiting_r || i_maint_valid && i_maint == maint_last_r);

@@ -21,6 +21,11 @@ module cml_req_wdb
     input  logic     i_head_first_beat,
     input  logic     i_head_discard,     // unsupported write, entry freed at once
 
+    // BURST BEHIND THE OLDEST
+    output logic     o_next_valid,       // second oldest burst has seen WLAST
+    output wdb_idx_t o_next_idx,
+    output logic     o_next_full_line,
+
     // READ PORT AND RELEASE
     input  wdb_idx_t                   i_rd_idx,
     output logic     [LINE_DATA_W-1:0] o_rd_data,
@@ -55,9 +60,17 @@ module cml_req_wdb
   logic second_beat_take;
   wdb_idx_t alloc_idx;
   wdb_idx_t beat_entry;
-  logic order_empty;
   logic order_full;
   logic [WDB_W:0] order_count;
+  logic order_head_valid_r;
+  wdb_idx_t order_head_r;
+  wdb_idx_t order_next;
+  logic order_head_load;
+  logic order_rest_empty;
+  logic order_rest_full;
+  logic order_rest_push;
+  logic order_rest_pop;
+  logic [WDB_W-1:0] order_rest_count;
 
   // LOWEST FREE ENTRY
   always_comb begin
@@ -87,23 +100,44 @@ module cml_req_wdb
   end
 
   // BURST ORDER
+  // The oldest burst sits in its own register in front of a FIFO, so the burst behind it is
+  // visible to the issue stage in the cycle that the oldest leaves.
+  assign order_head_load = !order_head_valid_r || i_head_pop;
+  assign order_rest_pop  = order_head_load && !order_rest_empty;
+  assign order_rest_push = first_beat_take && !(order_head_load && order_rest_empty);
+
   cml_fifo #(
       .WIDTH(WDB_W),
-      .DEPTH(WDB_ENTRIES)
+      .DEPTH(WDB_ENTRIES - 1)
   ) u_order (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_push (first_beat_take),
+      .i_push (order_rest_push),
       .i_data (alloc_idx),
-      .i_pop  (i_head_pop),
-      .o_data (o_head_idx),
-      .o_empty(order_empty),
-      .o_full (order_full),
-      .o_count(order_count)
+      .i_pop  (order_rest_pop),
+      .o_data (order_next),
+      .o_empty(order_rest_empty),
+      .o_full (order_rest_full),
+      .o_count(order_rest_count)
   );
 
-  assign o_head_valid     = !order_empty && complete_r[o_head_idx];
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) order_head_valid_r <= 1'b0;
+    else if (order_head_load) order_head_valid_r <= !order_rest_empty || first_beat_take;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (order_head_load) order_head_r <= order_rest_empty ? alloc_idx : order_next;
+  end
+
+  assign order_count      = (WDB_W + 1)'(order_head_valid_r) + (WDB_W + 1)'(order_rest_count);
+  assign order_full       = 32'(order_count) == WDB_ENTRIES;
+  assign o_head_idx       = order_head_r;
+  assign o_head_valid     = order_head_valid_r && complete_r[o_head_idx];
   assign o_head_full_line = first_full_r[o_head_idx] && second_full_r[o_head_idx];
+  assign o_next_idx       = order_next;
+  assign o_next_valid     = !order_rest_empty && complete_r[order_next];
+  assign o_next_full_line = first_full_r[order_next] && second_full_r[order_next];
 
   // FREE LIST
   always_comb begin
@@ -181,6 +215,11 @@ module cml_req_wdb
   a_release_not_discard :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_release_valid && i_head_pop && i_head_discard |-> i_release_idx != o_head_idx);
+  a_order_head_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) order_head_valid_r || order_rest_empty);
+  a_order_rest_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    order_rest_push |-> !order_rest_full);
   a_burst_entry_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) burst_active_r |-> !free_r[burst_entry_r]);
   a_no_ready_in_init :
