@@ -8,6 +8,7 @@ module cml_req_in_tb;
   localparam int unsigned WATCHDOG_CYCLES = 600000;
   localparam int unsigned FULL_LINES = 3;  // lines answered merge full
   localparam int unsigned FULL_SETS = 2;  // sets answered set full
+  localparam int unsigned PASS_SPACING = 2;  // cycles between passes with every even slot free
 
   typedef struct {
     axi_id_t           id;
@@ -35,6 +36,7 @@ module cml_req_in_tb;
     int unsigned w_cycle;
     int unsigned slot;
     bit          miss;
+    bit          parked;   // miss held until release_id()
     write_t      write;
   } flight_t;
 
@@ -196,6 +198,7 @@ module cml_req_in_tb;
   int unsigned stream_rate;
   bit full_answers;  // merge full and set full answers in use
   bit rotate_answers;  // answers move to other lines now and then
+  bit maint_long;  // maintenance passes close the next slot, as in the tag pipeline
   int unsigned init_cycles;
   bit start_phase;
 
@@ -204,6 +207,7 @@ module cml_req_in_tb;
   axi_req_t aw_todo[$];
   w_beat_t w_todo[$];
   maint_req_t maint_todo[$];
+  maint_req_t maint_accepted[$];  // taken by the step register and not yet issued
 
   // EXPECTED TRAFFIC
   axi_req_t reads_expected[$];
@@ -218,6 +222,7 @@ module cml_req_in_tb;
   bit pending_tb[IDS];
   release_t releases[$];
   axi_id_t manual_held[$];
+  bit park_next[IDS];  // next read of the ID misses and waits for release_id()
   int unsigned last_long_issue;
   bit long_valid;
 
@@ -382,6 +387,7 @@ module cml_req_in_tb;
     aw_todo.delete();
     w_todo.delete();
     maint_todo.delete();
+    maint_accepted.delete();
     reads_expected.delete();
     writes_expected.delete();
     b_expected.delete();
@@ -392,6 +398,7 @@ module cml_req_in_tb;
     mshr_holds.delete();
     wdb_jobs.delete();
     foreach (pending_tb[id]) pending_tb[id] = 1'b0;
+    foreach (park_next[id]) park_next[id] = 1'b0;
     foreach (wdb_in_use[entry]) wdb_in_use[entry] = 1'b0;
     mshr_used        = 0;
     wbq_used         = 0;
@@ -414,9 +421,9 @@ module cml_req_in_tb;
 
   function automatic bit all_done();
     return ar_todo.size() == 0 && aw_todo.size() == 0 && w_todo.size() == 0
-        && maint_todo.size() == 0 && reads_expected.size() == 0 && writes_expected.size() == 0
-        && b_expected.size() == 0 && flight.size() == 0 && wdb_jobs.size() == 0
-        && releases.size() == 0 && manual_held.size() == 0
+        && maint_todo.size() == 0 && maint_accepted.size() == 0 && reads_expected.size() == 0
+        && writes_expected.size() == 0 && b_expected.size() == 0 && flight.size() == 0
+        && wdb_jobs.size() == 0 && releases.size() == 0 && manual_held.size() == 0
         && !s_arvalid && !s_awvalid && !s_wvalid && !maint_valid && !wdb_read_now;
   endfunction
 
@@ -436,12 +443,13 @@ module cml_req_in_tb;
         $display("releases %0d manual %0d mshr %0d wbq %0d opq %0d stream %0d", releases.size(),
                  manual_held.size(), mshr_used, wbq_used, opq_used, stream_active);
         fail($sformatf(
-             "%s did not drain: AR %0d AW %0d W %0d maint %0d reads %0d writes %0d B %0d in flight %0d WDB jobs %0d",
+             "%s did not drain: AR %0d AW %0d W %0d maint %0d/%0d reads %0d writes %0d B %0d in flight %0d WDB jobs %0d",
              phase,
              ar_todo.size(),
              aw_todo.size(),
              w_todo.size(),
              maint_todo.size(),
+             maint_accepted.size(),
              reads_expected.size(),
              writes_expected.size(),
              b_expected.size(),
@@ -553,9 +561,10 @@ module cml_req_in_tb;
     if (int'(opq_free) == 2 * int'(busy) + 3) last_opq_credit++;
 
     // source order
-    entry.pass  = got;
-    entry.miss  = 1'b0;
-    entry.write = '{default: '0};
+    entry.pass   = got;
+    entry.miss   = 1'b0;
+    entry.parked = 1'b0;
+    entry.write  = '{default: '0};
     case (got.kind)
       PASS_READ, PASS_READ_ERR: begin
         int found;
@@ -578,7 +587,13 @@ module cml_req_in_tb;
         end
         if (got.kind == PASS_READ_ERR) error_passes++;
         reads_expected.delete(found);
-        entry.miss = manual_release ? (got.kind == PASS_READ) : chance(miss_rate);
+        if (park_next[got.id] && got.kind == PASS_READ) begin
+          park_next[got.id] = 1'b0;
+          entry.miss        = 1'b1;
+          entry.parked      = 1'b1;
+        end else begin
+          entry.miss = manual_release ? (got.kind == PASS_READ) : chance(miss_rate);
+        end
       end
       PASS_WRITE, PASS_WRITE_ERR: begin
         write_t write;
@@ -610,24 +625,23 @@ module cml_req_in_tb;
         entry.miss  = chance(miss_rate);
       end
       PASS_CLEAN, PASS_CLEAN_INV: begin
-        pass_t expected;
-        if (!maint_accept) fail("maintenance pass without o_maint_accept");
+        pass_t      expected;
+        maint_req_t step;
+        if (maint_accepted.size() == 0) fail("maintenance pass with no step accepted before it");
+        step          = maint_accepted.pop_front();
         expected      = '0;
-        expected.kind = maint_current.invalidate ? PASS_CLEAN_INV : PASS_CLEAN;
-        expected.line = make_line('0, maint_current.set);
-        expected.way  = maint_current.way;
+        expected.kind = step.invalidate ? PASS_CLEAN_INV : PASS_CLEAN;
+        expected.line = make_line('0, step.set);
+        expected.way  = step.way;
         if (expected != got) fail($sformatf("maintenance pass %p, expected %p", got, expected));
       end
       default: fail($sformatf("pass of unknown kind %0d", got.kind));
     endcase
-    if (maint_accept && !(got.kind inside {PASS_CLEAN, PASS_CLEAN_INV})) begin
-      fail("o_maint_accept with a request pass");
-    end
 
     // enter the pipeline model
     entry.issue   = cycle;
     entry.w_cycle = cycle + 3;
-    if (got.kind inside {PASS_CLEAN, PASS_CLEAN_INV} || chance(long_rate)) begin
+    if ((got.kind inside {PASS_CLEAN, PASS_CLEAN_INV} && maint_long) || chance(long_rate)) begin
       entry.w_cycle   = cycle + 5;
       long_valid      = 1'b1;
       last_long_issue = cycle;
@@ -657,7 +671,7 @@ module cml_req_in_tb;
       PASS_READ: begin
         ops = chance(30) ? 2 : 1;
         if (entry.miss) begin
-          if (manual_release) manual_held.push_back(entry.pass.id);
+          if (manual_release || entry.parked) manual_held.push_back(entry.pass.id);
           else releases.push_back('{entry.pass.id, now + 1 + $urandom_range(release_max)});
           if (chance(70)) take_mshr(line_set(entry.pass.line));
         end
@@ -782,7 +796,14 @@ module cml_req_in_tb;
 
     // pass issue
     if (pass_valid) check_pass();
-    else if (maint_accept) fail("o_maint_accept without a pass");
+
+    // A step accepted in this cycle is counted after the pass check, so a pass of that same
+    // step in its accept cycle is caught as a pass with no step accepted before it.
+    if (maint_accept) begin
+      if (!maint_valid) fail("o_maint_accept with no step offered");
+      maint_accepted.push_back(maint_current);
+      if (maint_accepted.size() > 1) fail("maintenance step accepted while another one waits");
+    end
 
     // data unit read of the WDB
     if (wdb_read_now) begin
@@ -1011,6 +1032,7 @@ module cml_req_in_tb;
     w_rate         = 100;
     b_rate         = 100;
     maint_rate     = 100;
+    maint_long     = 1'b1;
     long_rate      = 0;
     miss_rate      = 0;
     manual_release = 1'b0;
@@ -1188,10 +1210,211 @@ module cml_req_in_tb;
     end
   endtask
 
+  // ISSUE RATE
+  task automatic wait_pass_count(input int unsigned count, input string what);
+    int unsigned start;
+    start = cycle;
+    while (pass_log.size() < count) begin
+      @(negedge clk);
+      if (cycle - start > 2000)
+        fail($sformatf("%s: %0d passes missing", what, count - pass_log.size()));
+    end
+  endtask
+
+  // An MSHR completion stream holds its set, so rate checks start without one.
+  task automatic wait_streams_done();
+    int unsigned start;
+    start = cycle;
+    while (mshr_holds.size() > 0 || stream_active) begin
+      @(negedge clk);
+      if (cycle - start > 5000) fail("MSHR completion streams did not finish");
+    end
+  endtask
+
+  task automatic check_spacing(input string what, input int unsigned first,
+                               input int unsigned count);
+    int unsigned gap;
+    int unsigned shortest;
+    int unsigned longest;
+    int unsigned late;
+    shortest = '1;
+    longest  = 0;
+    late     = 0;
+    for (int unsigned index = first + 1; index < first + count; index++) begin
+      gap = pass_log[index].cycle - pass_log[index-1].cycle;
+      if (gap < shortest) shortest = gap;
+      if (gap > longest) longest = gap;
+      if (gap != PASS_SPACING) late++;
+    end
+    $display("rate %s: %0d passes in %0d cycles, spacing %0d to %0d", what, count,
+             pass_log[first+count-1].cycle - pass_log[first].cycle, shortest, longest);
+    if (late != 0) begin
+      fail($sformatf(
+           "%s: %0d of %0d passes not %0d cycles after the one before",
+           what,
+           late,
+           count - 1,
+           PASS_SPACING
+           ));
+    end
+  endtask
+
+  // Writes alone, with AW and W never idle.
+  task automatic test_write_rate();
+    localparam int unsigned WRITES = 24;
+    for (int style = 0; style < 2; style++) begin
+      int unsigned mark;
+      wait_streams_done();
+      mark = pass_log.size();
+      for (int index = 0; index < WRITES; index++) begin
+        axi_req_t request;
+        request = make_req(
+            axi_id_t'(100 + index % 5),
+            pool[index%POOL_LINES],
+            6'd0,
+            8'd1,
+            3'd5,
+            (index % 2 == 0) ? 2'd1 : 2'd2
+        );
+        if (style == 1 && index % 3 == 0) begin
+          request.addr[5] = 1'($urandom);
+          request.len     = 8'd0;
+        end
+        send_write(request, style);
+      end
+      wait_pass_count(mark + WRITES, "write stream");
+      check_spacing(style == 0 ? "full-line writes" : "partial writes", mark, WRITES);
+      wait_done("write rate", 500);
+    end
+  endtask
+
+  // Reads of one ID parked behind a miss of that ID, enough to fill the ID wait buffer and the
+  // AR queue behind it.
+  task automatic test_parked_rate();
+    localparam axi_id_t ID = 8'd80;
+    localparam int unsigned PARKED = ID_WAIT_DEPTH + ARQ_DEPTH;
+    int unsigned mark;
+    int unsigned first;
+    wait_streams_done();
+    park_next[ID] = 1'b1;
+    mark = cycle;
+    send_read(make_req(ID, pool[0], 6'd0, 8'd1, 3'd5, 2'd1));
+    wait_passes_with_id(ID, mark, 1, "miss ahead of parked reads");
+    for (int index = 1; index <= PARKED; index++) begin
+      send_read(make_req(ID, pool[index], 6'(32 * (index % 2)), 8'(1 - index % 2), 3'd5, 2'd1));
+    end
+    repeat (40) @(negedge clk);
+    if (passes_with_id(ID, mark) != 1) fail("parked read issued before its ID was released");
+    wait_streams_done();
+    first = pass_log.size();
+    release_id(ID);
+    wait_pass_count(first + PARKED, "parked reads");
+    check_spacing("parked reads of one ID", first, PARKED);
+    wait_done("parked reads", 500);
+  endtask
+
+  task automatic expect_reads(input axi_id_t id, input int unsigned since, input int count,
+                              input string what);
+    if (passes_with_id(id, since) != count) begin
+      fail($sformatf(
+           "%s: ID %0d issued %0d reads, expected %0d", what, id, passes_with_id(id, since), count
+           ));
+    end
+  endtask
+
+  // Several IDs in the ID wait buffer. A released entry that issues is followed by an older
+  // entry of an ID released later, or by an entry of its own ID further up with held entries
+  // between them.
+  task automatic test_mixed_wait();
+    localparam axi_id_t A = 8'd90;
+    localparam axi_id_t B = 8'd91;
+    localparam axi_id_t C = 8'd92;
+    int unsigned mark;
+    int unsigned first;
+
+    // buffer A B A B, release B then A
+    wait_streams_done();
+    park_next[A] = 1'b1;
+    park_next[B] = 1'b1;
+    mark = cycle;
+    send_read(make_req(A, pool[6], 6'd0, 8'd1, 3'd5, 2'd1));
+    send_read(make_req(B, pool[7], 6'd0, 8'd1, 3'd5, 2'd2));
+    wait_passes_with_id(A, mark, 1, "miss of ID A");
+    wait_passes_with_id(B, mark, 1, "miss of ID B");
+    send_read(make_req(A, pool[8], 6'd32, 8'd0, 3'd5, 2'd1));
+    send_read(make_req(B, pool[9], 6'd0, 8'd1, 3'd5, 2'd1));
+    send_read(make_req(A, pool[10], 6'd0, 8'd1, 3'd5, 2'd2));
+    send_read(make_req(B, pool[11], 6'd16, 8'd0, 3'd5, 2'd1));
+    repeat (40) @(negedge clk);
+    expect_reads(A, mark, 1, "A held");
+    expect_reads(B, mark, 1, "B held");
+    wait_streams_done();
+    first = pass_log.size();
+    release_id(B);
+    release_id(A);
+    wait_pass_count(first + 4, "mixed IDs");
+    check_spacing("wait buffer A B A B", first, 4);
+    expect_reads(A, mark, 3, "A released");
+    expect_reads(B, mark, 3, "B released");
+    wait_done("mixed IDs", 500);
+
+    // buffer C A B C, release C alone, then A and B
+    wait_streams_done();
+    park_next[A] = 1'b1;
+    park_next[B] = 1'b1;
+    park_next[C] = 1'b1;
+    mark = cycle;
+    send_read(make_req(A, pool[12], 6'd0, 8'd1, 3'd5, 2'd1));
+    send_read(make_req(B, pool[13], 6'd0, 8'd1, 3'd5, 2'd1));
+    send_read(make_req(C, pool[14], 6'd0, 8'd1, 3'd5, 2'd1));
+    wait_passes_with_id(A, mark, 1, "miss of ID A");
+    wait_passes_with_id(B, mark, 1, "miss of ID B");
+    wait_passes_with_id(C, mark, 1, "miss of ID C");
+    send_read(make_req(C, pool[15], 6'd0, 8'd1, 3'd5, 2'd2));
+    send_read(make_req(A, pool[16], 6'd32, 8'd0, 3'd5, 2'd1));
+    send_read(make_req(B, pool[17], 6'd0, 8'd1, 3'd5, 2'd1));
+    send_read(make_req(C, pool[18], 6'd8, 8'd0, 3'd5, 2'd1));
+    repeat (40) @(negedge clk);
+    wait_streams_done();
+    first = pass_log.size();
+    release_id(C);
+    wait_pass_count(first + 2, "ID C");
+    check_spacing("wait buffer C A B C, C released", first, 2);
+    repeat (30) @(negedge clk);
+    expect_reads(A, mark, 1, "A held behind C");
+    expect_reads(B, mark, 1, "B held behind C");
+    expect_reads(C, mark, 3, "C released");
+    wait_streams_done();
+    first = pass_log.size();
+    release_id(A);
+    release_id(B);
+    wait_pass_count(first + 2, "IDs A and B");
+    check_spacing("wait buffer A B, both released", first, 2);
+    wait_done("mixed IDs", 500);
+  endtask
+
+  // Steps offered again in the cycle after each accept. Maintenance passes are kept short here
+  // so every even slot stays open.
+  task automatic test_maint_rate();
+    localparam int unsigned STEPS = 16;
+    int unsigned mark;
+    wait_streams_done();
+    maint_long = 1'b0;
+    mark       = pass_log.size();
+    for (int index = 0; index < STEPS; index++) begin
+      maint_todo.push_back('{1'(index % 2), set_t'(index), way_t'(index)});
+    end
+    wait_pass_count(mark + STEPS, "maintenance steps");
+    check_spacing("back-to-back maintenance steps", mark, STEPS);
+    wait_done("maintenance rate", 500);
+    maint_long = 1'b1;
+  endtask
+
   // A candidate held on merge full gives way, so a write behind it still issues.
   task automatic test_held_source();
     int unsigned mark;
     bit          write_seen;
+    bit          maint_seen;
     full_answers = 1'b1;
     foreach (full_lines[index]) full_lines[index] = pool[12];
     foreach (full_sets[index]) full_sets[index] = set_t'(POOL_SETS + 1);
@@ -1202,11 +1425,13 @@ module cml_req_in_tb;
     maint_todo.push_back('{1'b0, line_set(pool[14]), way_t'(3)});
     repeat (100) @(negedge clk);
     write_seen = 1'b0;
+    maint_seen = 1'b0;
     for (int index = mark; index < pass_log.size(); index++) begin
       if (pass_log[index].pass.kind == PASS_READ) fail("read issued to a merge full line");
       if (pass_log[index].pass.kind == PASS_WRITE) write_seen = 1'b1;
+      if (pass_log[index].pass.kind == PASS_CLEAN) maint_seen = 1'b1;
     end
-    if (!write_seen || maint_todo.size() != 0 || maint_valid) begin
+    if (!write_seen || !maint_seen) begin
       fail("a held read blocked the sources behind it");
     end
     full_answers = 1'b0;
@@ -1260,6 +1485,10 @@ module cml_req_in_tb;
 
     test_latency();
     test_throughput();
+    test_write_rate();
+    test_parked_rate();
+    test_mixed_wait();
+    test_maint_rate();
     test_id_hold();
     test_w_before_aw();
     test_unsupported();
