@@ -300,6 +300,30 @@ Performance
        least 90%, the R-channel target of the interface specification (section Performance
        targets), which applies to one ID as to many.
      - DR4
+   * - ``write_hit_stream_rate``
+     - 64 lines in distinct random sets are cached by one read at a time, with ``SWEEP`` 0.
+       Then 400 whole-line writes (AWLEN 1, INCR, random AWID) go to random ones of those
+       lines with AWVALID and WVALID high until the last AW and W beat are taken, BREADY high
+       and no reads, first with every strobe set and then with random strobes and no beat all
+       ones. The testbench checks that AWVALID and WVALID never drop, and that the master port
+       carries no AR (a partial-write miss would send one) and no AW. A full-line write miss
+       sends nothing on the master port, so for that stream a hit is not checked at the ports.
+       Figures: cycles per write between AW handshakes 20 and 380 of each stream. Limits: 2.10
+       for full lines, the pass rate of one request per two cycles (interface specification,
+       section Performance targets) with 5% margin, and 3.00 for partial writes, two thirds of
+       that rate, which is what the read-modify-write row of the README known issues allows.
+       Data is checked by the model, and memory after a clean-all.
+     -
+   * - ``wait_buffer_read_rate``
+     - The same 64 lines are cached, and memory read latency is 150 cycles. A whole-line read
+       of an uncached line on ARID 5 is followed at once by 40 whole-line reads of distinct
+       cached lines on ARID 5, RREADY high. Checks: one AR on the master port, the first hit
+       starts after the miss has ended, and data by the model. Each R beat goes to the oldest
+       open read of its ID and the lines are distinct, so a read out of order fails the data
+       check. Figure: mean spacing of the first R beats of the 5th to the 37th hit. Limit:
+       2.15 cycles, the pass rate of one request per two cycles (interface specification,
+       section Performance targets) with 7.5% margin.
+     -
    * - ``random_id_miss_mix``
      - Random 8-bit IDs, seven reads in ten missing on new lines, memory read latency 52
        cycles: read issue rate (AR handshakes per cycle), mean fills in flight, per-ID order by
@@ -796,7 +820,13 @@ Unit testbenches sit in ``dv/unit`` as ``<unit>_tb``. Each one is self-checking,
      - DR9
    * - ``cml_req_in_tb``
      - Every hold and credit rule, ID wait buffer order and fullness, unsupported request
-       classification, WDB merging with W before AW.
+       classification, WDB merging with W before AW. Every accepted maintenance step leaves
+       later as one pass, in accept order. With every even slot free and no hold, each source
+       alone issues one pass per two cycles: writes with full and partial strobes, reads of one
+       ID released from the ID wait buffer, mixed IDs in the buffer (the next pick lies below
+       the issuing entry or above held ones), and maintenance steps offered back to back. For
+       that last case the tag pipeline model treats a maintenance pass as short, so it closes
+       no slot.
      - DR10
    * - ``cml_tag_pipe_tb``
      - Tag pipeline against a model of the set rows: hit and miss decision, SRRIP victims,

@@ -6648,6 +6648,225 @@ class cml_tb_runner;
     final_check(0);
   endtask
 
+  // ISSUE RATE OF WRITE STREAMS AND WAIT-BUFFER READS
+  // Limits from the pass rate of one request per two cycles (interface specification,
+  // Performance targets) and, for partial writes, the two thirds of it that the
+  // read-modify-write row of the README known issues allows. Full-line writes get 2.10 cycles
+  // and wait-buffer reads 2.15, which leaves 5% and 7.5% above the pass rate for pauses that the
+  // specification does not rule out. Partial writes get 3.00, with no margin.
+  localparam real FULL_WRITE_LIMIT = 2.10;
+  localparam real PARTIAL_WRITE_LIMIT = 3.00;
+  localparam real WAIT_BUFFER_READ_LIMIT = 2.15;
+  localparam int RATE_LINES = 64;
+
+  // Caches lines in distinct random sets, one read at a time, and returns them with their sets
+  task cache_rate_lines(output line_addr_t lines[$], output bit used_sets[int unsigned]);
+    cml_axi_txn  t;
+    int unsigned set;
+    quiet_knobs();
+    bound_on = 1;
+    wait_init();
+    reg_write(REG_SWEEP, 32'h0);
+    lines.delete();
+    used_sets.delete();
+    while (lines.size() < RATE_LINES) begin
+      set = $urandom_range(SETS - 1);
+      if (used_sets.exists(set)) continue;
+      used_sets[set] = 1;
+      lines.push_back(line_at(set, $urandom_range(4095)));
+    end
+    foreach (lines[i]) begin
+      t = read_txn(lines[i], 0, 1, BURST_INCR, rand_id());
+      issue(t);
+      wait_txn(t);
+    end
+    drain();
+  endtask
+
+  // Writes whole lines back to back to the cached lines and returns cycles per AW handshake
+  task write_rate_stream(input line_addr_t lines[$], input bit partial, input int count,
+                         output real cycles);
+    cml_axi_txn stream[$];
+    cml_axi_txn t;
+    int ar_base;
+    int unsigned aw_base;
+    int aw_taken;
+    int w_taken;
+    int aw_low;
+    int w_low;
+    bit started;
+    string what;
+    what = partial ? "partial-write stream" : "full-line write stream";
+    ar_base = u_mem.ar_log.size();
+    aw_base = u_mem.aw_count;
+    for (int i = 0; i < count; i++) begin
+      t = write_txn(
+          lines[$urandom_range(
+              lines.size()-1
+          )],
+          0,
+          1,
+          BURST_INCR,
+          rand_id(),
+          partial ? STRB_RANDOM : STRB_FULL
+      );
+      // No beat may be all ones
+      if (partial) begin
+        foreach (t.wstrb[beat]) begin
+          if (t.wstrb[beat] == '1) t.wstrb[beat][$urandom_range(STRB_W-1)] = 1'b0;
+        end
+      end
+      issue(t);
+      stream.push_back(t);
+    end
+
+    // Offer check
+    aw_taken = 0;
+    w_taken = 0;
+    aw_low = 0;
+    w_low = 0;
+    started = 0;
+    while (aw_taken < count || w_taken < BEATS * count) begin
+      @(posedge clk);
+      if (s_awvalid || s_wvalid) started = 1;
+      if (started && aw_taken < count && !s_awvalid) aw_low++;
+      if (started && w_taken < BEATS * count && !s_wvalid) w_low++;
+      if (s_awvalid && s_awready) aw_taken++;
+      if (s_wvalid && s_wready) w_taken++;
+    end
+    if (aw_low > 0 || w_low > 0) begin
+      tb_fail(
+          $sformatf(
+          "test setup: %s had AWVALID low in %0d cycles and WVALID low in %0d", what, aw_low, w_low
+          ));
+    end
+    wait_all(stream);
+    drain();
+
+    // Every write a hit
+    if (u_mem.ar_log.size() != ar_base || u_mem.aw_count != aw_base) begin
+      tb_fail($sformatf(
+              "%s to cached lines: %0d fills and %0d write-backs on the master port",
+              what,
+              u_mem.ar_log.size() - ar_base,
+              u_mem.aw_count - aw_base
+              ));
+    end
+
+    // AW handshakes 20 to count - 20
+    cycles = real'(stream[count-20].t_addr - stream[20].t_addr) / real'(count - 40);
+    tb_note($sformatf(
+            "%s: AW handshakes %0d and %0d at %0d and %0d, last B at %0d",
+            what,
+            20,
+            count - 20,
+            stream[20].t_addr,
+            stream[count-20].t_addr,
+            stream[count-1].t_last
+            ));
+  endtask
+
+  task test_write_hit_stream_rate();
+    line_addr_t lines[$];
+    bit used_sets[int unsigned];
+    real full;
+    real partial;
+    cache_rate_lines(lines, used_sets);
+    u_axi.w_early = 1;
+    write_rate_stream(lines, 0, 400, full);
+    write_rate_stream(lines, 1, 400, partial);
+    $display("figure write_hit_full_cycles_per_write %0.2f", full);
+    $display("figure write_hit_partial_cycles_per_write %0.2f", partial);
+    final_check(1);
+    if (full > FULL_WRITE_LIMIT || partial > PARTIAL_WRITE_LIMIT) begin
+      tb_fail($sformatf(
+              "write hits at %0.2f cycles a write (full lines, limit %0.2f) and %0.2f (partial, limit %0.2f)",
+              full,
+              FULL_WRITE_LIMIT,
+              partial,
+              PARTIAL_WRITE_LIMIT
+              ));
+    end
+  endtask
+
+  // Hits of one ARID queued behind a miss of that ARID drain from the ID wait buffer
+  task test_wait_buffer_read_rate();
+    line_addr_t lines[$];
+    line_addr_t shuffled[$];
+    line_addr_t miss_line;
+    bit used_sets[int unsigned];
+    cml_axi_txn miss;
+    cml_axi_txn hits[$];
+    cml_axi_txn t;
+    int unsigned set;
+    int ar_base;
+    longint gap;
+    longint widest;
+    longint narrowest;
+    real spacing;
+    cache_rate_lines(lines, used_sets);
+    u_mem.rd_latency = 150;
+    u_mem.rd_jitter  = 0;
+    do set = $urandom_range(SETS - 1); while (used_sets.exists(set));
+    miss_line = line_at(set, $urandom_range(4095));
+    shuffled  = lines;
+    shuffled.shuffle();
+
+    // One miss, then 40 distinct hits, all on ARID 5
+    ar_base = u_mem.ar_log.size();
+    miss = read_txn(miss_line, 0, 1, BURST_INCR, 8'h05);
+    issue(miss);
+    for (int i = 0; i < 40; i++) begin
+      t = read_txn(shuffled[i], 0, 1, BURST_INCR, 8'h05);
+      issue(t);
+      hits.push_back(t);
+    end
+    wait_txn(miss);
+    wait_all(hits);
+    drain();
+
+    // Fills and order
+    if (u_mem.ar_log.size() - ar_base != 1 || u_mem.ar_log[ar_base].line != miss_line) begin
+      tb_fail($sformatf("%0d fills for one miss and 40 hits", u_mem.ar_log.size() - ar_base));
+    end
+    // The testbench gives each R beat to the oldest open read of its ID, and the 41 lines are
+    // distinct, so a read out of AR order fails the model's data check.
+    if (hits[0].t_first <= miss.t_last) begin
+      tb_fail($sformatf(
+              "first hit on ARID 05 started at %0d, before the miss ended at %0d",
+              hits[0].t_first,
+              miss.t_last
+              ));
+    end
+
+    // Window from the 5th to the 37th hit
+    widest = 0;
+    narrowest = hits[5].t_first - hits[4].t_first;
+    for (int i = 5; i <= 36; i++) begin
+      gap = hits[i].t_first - hits[i-1].t_first;
+      if (gap > widest) widest = gap;
+      if (gap < narrowest) narrowest = gap;
+    end
+    spacing = real'(hits[36].t_first - hits[4].t_first) / 32.0;
+    $display("figure wait_buffer_read_cycles_per_read %0.2f", spacing);
+    tb_note($sformatf(
+            "miss done at %0d, hits 5 to 37 first beats %0d to %0d, gaps %0d to %0d cycles",
+            miss.t_last,
+            hits[4].t_first,
+            hits[36].t_first,
+            narrowest,
+            widest
+            ));
+    final_check(1);
+    if (spacing > WAIT_BUFFER_READ_LIMIT) begin
+      tb_fail($sformatf(
+              "reads of one ARID behind a miss at %0.2f cycles a read, limit %0.2f",
+              spacing,
+              WAIT_BUFFER_READ_LIMIT
+              ));
+    end
+  endtask
+
   // DISPATCH
   task run_test(input string name);
     case (name)
@@ -6728,6 +6947,8 @@ class cml_tb_runner;
       "fwd_refuse_interleaved": test_fwd_refuse_interleaved();
       "fwd_id_hold_until_commit": test_fwd_id_hold_until_commit();
       "unsupported_r_stall": test_unsupported_r_stall();
+      "write_hit_stream_rate": test_write_hit_stream_rate();
+      "wait_buffer_read_rate": test_wait_buffer_read_rate();
       default: tb_fail($sformatf("unknown test %s", name));
     endcase
   endtask
