@@ -1057,7 +1057,11 @@ test and in the proof. The harness holds only the environment, as assumptions, a
 
 The results and wall-clock seconds below are from one ``make formal`` with ``JOBS=8``, in
 which all 20 tasks of the repository ran side by side on 8 cores. The cover tasks are not
-listed. They all passed, in 1 to 61 s. The whole run took 125 s.
+listed. They all passed, in 1 to 61 s. The whole run took 125 s. The harnesses of
+``cml_req_issue`` and ``cml_req_in`` were changed after that run for the next-entry picks of
+the issue stage. The last ``make formal`` with ``JOBS=2`` gave the same results for every row,
+in 97 s for the whole set, with 5 s for the issue stage's proof and 6 s for the front end's
+bounded check.
 
 .. list-table::
    :header-rows: 1
@@ -1207,14 +1211,19 @@ The assumptions exclude only what the neighbours of each unit never do.
 
 - ``cml_fifo``: the user never pushes a full FIFO without a pop and never pops an empty one.
 - ``cml_skid``: none beyond the reset in the first cycle.
-- ``cml_req_issue``: a queue head and a maintenance request keep their fields until taken.
+- ``cml_req_issue``: a queue head and a maintenance request keep their fields until taken,
+  and the entry behind each queue head, or the step behind the maintenance head, becomes the
+  head when the head is taken.
   Slots open only in even cycles of the stage's own phase. A miss is reported only at T1 of
   the read issued in the cycle before, and a release only for an ID whose miss is pending.
   Busy and stream sets, merge-full, set-full and all credit counts are free inputs.
 - ``cml_req_in``: the AXI4 master holds AR and AW until they are accepted, and the
-  initialization flag stays set once set. The write data buffer is a black box whose oldest
-  complete burst stays offered until the AW queue takes it, so W data and the buffer's read
-  port are outside this proof. The tag pipeline returns one B per write at W in pass order,
+  initialization flag stays set once set, and the maintenance sequencer holds its offer until
+  it is accepted. The write data buffer is a black box: its oldest complete burst and the
+  complete burst behind it stay offered until the AW queue takes the oldest, the one behind
+  then becomes the oldest, the two are in different entries, and no burst is offered before
+  initialization is done. W data, the buffer's read port and the buffer's own assertions are
+  outside this proof and are checked in simulation only. The tag pipeline returns one B per write at W in pass order,
   OKAY for a supported write and SLVERR for an unsupported one, and keeps at most two writes
   in flight.
 - ``cml_mshr``: passes start in even cycles on a set with no pass in flight and no completion

@@ -202,26 +202,53 @@ module cml_req_in_formal
   assume property (@(posedge i_clk)
     !i_rst_n || !aw_stall_r
       || i_awvalid && {i_awid, i_awaddr, i_awlen, i_awsize_ok, i_awburst} == aw_last_r);
+
+  // MAINTENANCE SEQUENCER
+  // A step is offered until the front end takes it.
   assume property (@(posedge i_clk)
     !i_rst_n || !maint_stall_r || i_maint_valid && maint == maint_last_r);
 
   // WRITE DATA BUFFER
-  // The buffer is a black box in this proof. Its oldest complete burst stays offered until the
-  // AW queue takes it.
-  logic     head_stall_r;
-  wdb_idx_t head_idx_r;
-  logic     head_full_r;
+  // The buffer is a black box here, and its outputs are held to what the AW queue relies on.
+  // Its own assertions (a_order_head_first, a_order_rest_room and the rest) are checked in
+  // simulation only.
+  logic     wdb_head_kept_r;
+  wdb_idx_t wdb_head_idx_r;
+  logic     wdb_head_full_r;
+  logic     wdb_next_kept_r;
+  wdb_idx_t wdb_next_idx_r;
+  logic     wdb_next_full_r;
 
   always_ff @(posedge i_clk) begin
-    head_idx_r  <= u_dut.wdb_head_idx;
-    head_full_r <= u_dut.wdb_head_full_line;
-    if (!i_rst_n) head_stall_r <= 1'b0;
-    else head_stall_r <= u_dut.wdb_head_valid && !u_dut.aw_pop;
+    wdb_head_idx_r  <= u_dut.aw_pop ? u_dut.wdb_next_idx : u_dut.wdb_head_idx;
+    wdb_head_full_r <= u_dut.aw_pop ? u_dut.wdb_next_full_line : u_dut.wdb_head_full_line;
+    wdb_next_idx_r  <= u_dut.wdb_next_idx;
+    wdb_next_full_r <= u_dut.wdb_next_full_line;
+    if (!i_rst_n) begin
+      wdb_head_kept_r <= 1'b0;
+      wdb_next_kept_r <= 1'b0;
+    end else begin
+      wdb_head_kept_r <= u_dut.aw_pop ? u_dut.wdb_next_valid : u_dut.wdb_head_valid;
+      wdb_next_kept_r <= u_dut.wdb_next_valid && !u_dut.aw_pop;
+    end
   end
 
+  // W opens only after initialization, so no burst is complete before the cycle after it.
   assume property (@(posedge i_clk)
-    !i_rst_n || !head_stall_r || u_dut.wdb_head_valid && u_dut.wdb_head_idx == head_idx_r
-      && u_dut.wdb_head_full_line == head_full_r);
+    !i_rst_n || init_done_r || !u_dut.wdb_head_valid && !u_dut.wdb_next_valid);
+
+  // The oldest burst and the one behind it hold until a pop, and a pop moves the second up.
+  assume property (@(posedge i_clk)
+    !i_rst_n || !wdb_head_kept_r || u_dut.wdb_head_valid && u_dut.wdb_head_idx == wdb_head_idx_r
+      && u_dut.wdb_head_full_line == wdb_head_full_r);
+  assume property (@(posedge i_clk)
+    !i_rst_n || !wdb_next_kept_r || u_dut.wdb_next_valid && u_dut.wdb_next_idx == wdb_next_idx_r
+      && u_dut.wdb_next_full_line == wdb_next_full_r);
+
+  // Bursts complete in arrival order and sit in different entries.
+  assume property (@(posedge i_clk)
+    !i_rst_n || !u_dut.wdb_next_valid
+      || u_dut.wdb_head_valid && u_dut.wdb_head_idx != u_dut.wdb_next_idx);
 
   // TAG PIPELINE
   // Slots open in even cycles of the issue stage's own phase. A read can miss at T1, the cycle
@@ -264,6 +291,19 @@ module cml_req_in_formal
     !i_rst_n || !i_release || u_dut.u_issue.pending_r[i_release_id]);
 
   // REACHABILITY
+  logic write_issue_r;
+  logic write_issue_last_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      write_issue_r      <= 1'b0;
+      write_issue_last_r <= 1'b0;
+    end else begin
+      write_issue_r      <= write_issue;
+      write_issue_last_r <= write_issue_r;
+    end
+  end
+
   c_b_behind_two :
   cover property (@(posedge i_clk) i_rst_n && u_dut.follow_start && u_dut.issue_b_open == 2);
   c_b_error_in_order :
@@ -278,5 +318,19 @@ module cml_req_in_formal
   cover property (@(posedge i_clk) i_rst_n && u_dut.u_issue.wait_remove);
   c_ar_queue_full :
   cover property (@(posedge i_clk) i_rst_n && i_arvalid && !arready);
+  c_aw_queue_full :
+  cover property (@(posedge i_clk) i_rst_n && i_init_done && i_awvalid && !awready);
+  c_aw_next_picked :
+  cover property (@(posedge i_clk)
+    i_rst_n && u_dut.aw_pop && u_dut.u_issue.cand_load && u_dut.u_issue.pick_source == 2'd2);
+  c_write_back_to_back :
+  cover property (@(posedge i_clk) i_rst_n && write_issue_last_r && write_issue);
+  c_write_discarded :
+  cover property (@(posedge i_clk) i_rst_n && u_dut.aw_pop && u_dut.aw_head_r.error);
+  c_maint_offer_waits :
+  cover property (@(posedge i_clk) i_rst_n && u_dut.maint_valid_r && i_maint_valid && !maint_accept);
+  c_maint_next_picked :
+  cover property (@(posedge i_clk)
+    i_rst_n && u_dut.maint_pop && u_dut.u_issue.cand_load && u_dut.u_issue.pick_source == 2'd3);
 
 endmodule

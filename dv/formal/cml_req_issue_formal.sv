@@ -25,7 +25,12 @@ module cml_req_issue_formal
     input logic   [$clog2(IDS)-1:0] i_aw_id,
     input logic                     i_aw_set,
     input logic                     i_aw_full_line,
-    input logic                     i_maint_valid,
+    input logic                     i_aw_next_valid,
+    input logic                     i_aw_next_error,
+    input logic   [$clog2(IDS)-1:0] i_aw_next_id,
+    input logic                     i_aw_next_set,
+    input logic                     i_aw_next_full_line,
+    input logic                     i_maint_valid,        // sequencer offer
     input logic                     i_maint_invalidate,
     input logic                     i_maint_set,
 
@@ -67,10 +72,13 @@ module cml_req_issue_formal
   pass_t                       ar_pass;
   pass_t                       ar_next_pass;
   pass_t                       aw_pass;
+  pass_t                       aw_next_pass;
   maint_req_t                  maint;
   logic                        ar_pop;
   logic                        aw_pop;
-  logic                        maint_accept;
+  logic                        maint_head_valid_r;
+  maint_req_t                  maint_head_r;
+  logic                        maint_pop;
   logic                        slot_free;
   logic                        pass_valid;
   pass_t                       pass;
@@ -102,6 +110,13 @@ module cml_req_issue_formal
     aw_pass.burst.len       = LEN_W'(1);
     aw_pass.full_line       = i_aw_full_line && !i_aw_error;
 
+    aw_next_pass            = '0;
+    aw_next_pass.kind       = i_aw_next_error ? PASS_WRITE_ERR : PASS_WRITE;
+    aw_next_pass.line       = make_test_line(i_aw_next_set, 2'd0);
+    aw_next_pass.id         = axi_id_t'(i_aw_next_id);
+    aw_next_pass.burst      = aw_pass.burst;
+    aw_next_pass.full_line  = i_aw_next_full_line && !i_aw_next_error;
+
     maint                   = '0;
     maint.invalidate        = i_maint_invalidate;
     maint.set               = make_test_set(i_maint_set);
@@ -121,10 +136,14 @@ module cml_req_issue_formal
       .o_ar_pop          (ar_pop),
       .i_aw_valid        (i_aw_valid),
       .i_aw_pass         (aw_pass),
+      .i_aw_next_valid   (i_aw_next_valid),
+      .i_aw_next_pass    (aw_next_pass),
       .o_aw_pop          (aw_pop),
-      .i_maint_valid     (i_maint_valid),
-      .i_maint           (maint),
-      .o_maint_accept    (maint_accept),
+      .i_maint_valid     (maint_head_valid_r),
+      .i_maint           (maint_head_r),
+      .i_maint_next_valid(i_maint_valid),
+      .i_maint_next      (maint),
+      .o_maint_pop       (maint_pop),
       .i_slot_free       (slot_free),
       .o_pass_valid      (pass_valid),
       .o_pass            (pass),
@@ -153,33 +172,33 @@ module cml_req_issue_formal
   assume property (@(posedge i_clk) started_r || !i_rst_n);
 
   // QUEUE HEADS
-  // A head keeps its fields until it is popped. The AR head is a register in front of a FIFO,
-  // so a popped head is replaced by the entry behind it when there is one, and that entry keeps
-  // its fields until the head leaves.
-  logic       ar_head_kept_r;
-  pass_t      ar_head_r;
-  logic       ar_next_kept_r;
-  pass_t      ar_next_last_r;
-  logic       aw_waiting_r;
-  pass_t      aw_last_r;
-  logic       maint_waiting_r;
-  maint_req_t maint_last_r;
+  // A head keeps its fields until it is popped. The AR and AW heads are registers in front of
+  // FIFOs, so a popped head is replaced by the entry behind it when there is one, and that entry
+  // keeps its fields until the head leaves.
+  logic  ar_head_kept_r;
+  pass_t ar_head_r;
+  logic  ar_next_kept_r;
+  pass_t ar_next_last_r;
+  logic  aw_head_kept_r;
+  pass_t aw_head_r;
+  logic  aw_next_kept_r;
+  pass_t aw_next_last_r;
 
   always_ff @(posedge i_clk) begin
     ar_head_r      <= ar_pop ? ar_next_pass : ar_pass;
     ar_next_last_r <= ar_next_pass;
-    aw_last_r      <= aw_pass;
-    maint_last_r   <= maint;
+    aw_head_r      <= aw_pop ? aw_next_pass : aw_pass;
+    aw_next_last_r <= aw_next_pass;
     if (!i_rst_n) begin
-      ar_head_kept_r  <= 1'b0;
-      ar_next_kept_r  <= 1'b0;
-      aw_waiting_r    <= 1'b0;
-      maint_waiting_r <= 1'b0;
+      ar_head_kept_r <= 1'b0;
+      ar_next_kept_r <= 1'b0;
+      aw_head_kept_r <= 1'b0;
+      aw_next_kept_r <= 1'b0;
     end else begin
-      ar_head_kept_r  <= ar_pop ? i_ar_next_valid : i_ar_valid;
-      ar_next_kept_r  <= i_ar_next_valid && !ar_pop;
-      aw_waiting_r    <= i_aw_valid && !aw_pop;
-      maint_waiting_r <= i_maint_valid && !maint_accept;
+      ar_head_kept_r <= ar_pop ? i_ar_next_valid : i_ar_valid;
+      ar_next_kept_r <= i_ar_next_valid && !ar_pop;
+      aw_head_kept_r <= aw_pop ? i_aw_next_valid : i_aw_valid;
+      aw_next_kept_r <= i_aw_next_valid && !aw_pop;
     end
   end
 
@@ -189,9 +208,34 @@ module cml_req_issue_formal
   assume property (@(posedge i_clk)
     !i_rst_n || !ar_next_kept_r || i_ar_next_valid && ar_next_pass == ar_next_last_r);
   assume property (@(posedge i_clk)
-    !i_rst_n || !aw_waiting_r || i_aw_valid && aw_pass == aw_last_r);
+    !i_rst_n || !aw_head_kept_r || i_aw_valid && aw_pass == aw_head_r);
   assume property (@(posedge i_clk)
-    !i_rst_n || !maint_waiting_r || i_maint_valid && maint == maint_last_r);
+    !i_rst_n || !aw_next_kept_r || i_aw_next_valid && aw_next_pass == aw_next_last_r);
+
+  // MAINTENANCE STEP REGISTER
+  // Built as in the front end. The sequencer holds its offer until the register takes it.
+  logic       maint_load;
+  logic       maint_accept;
+  logic       maint_offer_stall_r;
+  maint_req_t maint_offer_last_r;
+
+  assign maint_load   = !maint_head_valid_r || maint_pop;
+  assign maint_accept = i_maint_valid && maint_load;
+
+  always_ff @(posedge i_clk) begin
+    if (maint_accept) maint_head_r <= maint;
+    maint_offer_last_r <= maint;
+    if (!i_rst_n) begin
+      maint_head_valid_r  <= 1'b0;
+      maint_offer_stall_r <= 1'b0;
+    end else begin
+      if (maint_load) maint_head_valid_r <= i_maint_valid;
+      maint_offer_stall_r <= i_maint_valid && !maint_accept;
+    end
+  end
+
+  assume property (@(posedge i_clk)
+    !i_rst_n || !maint_offer_stall_r || i_maint_valid && maint == maint_offer_last_r);
 
   // TRACKER CHECK
   // The trackers register their answer for the line of the previous cycle. Their state is not
@@ -244,9 +288,9 @@ module cml_req_issue_formal
     wait_cand_pass.burst = u_dut.wait_entry_r[cand_index].burst;
 
     maint_cand_pass      = '0;
-    maint_cand_pass.kind = maint_last_r.invalidate ? PASS_CLEAN_INV : PASS_CLEAN;
-    maint_cand_pass.line = make_line('0, maint_last_r.set);
-    maint_cand_pass.way  = maint_last_r.way;
+    maint_cand_pass.kind = maint_head_r.invalidate ? PASS_CLEAN_INV : PASS_CLEAN;
+    maint_cand_pass.line = make_line('0, maint_head_r.set);
+    maint_cand_pass.way  = maint_head_r.way;
 
     wait_cand_older      = 1'b0;
     for (int entry = 0; entry < ID_WAIT_DEPTH; entry++) begin
@@ -269,11 +313,11 @@ module cml_req_issue_formal
   a_cand_aw :
   assert property (@(posedge i_clk)
     !i_rst_n || !(u_dut.cand_valid_r && u_dut.cand_source_r == 2'd2)
-      || aw_waiting_r && aw_last_r == u_dut.cand_pass_r);
+      || aw_head_kept_r && aw_head_r == u_dut.cand_pass_r);
   a_cand_maint :
   assert property (@(posedge i_clk)
     !i_rst_n || !(u_dut.cand_valid_r && u_dut.cand_source_r == 2'd3)
-      || maint_waiting_r && maint_cand_pass == u_dut.cand_pass_r);
+      || maint_head_valid_r && maint_cand_pass == u_dut.cand_pass_r);
 
   // The trackers assume that every pass issues on the line they answered for.
   line_addr_t answer_line_r;
@@ -289,16 +333,24 @@ module cml_req_issue_formal
     !i_rst_n || !pass_valid || answer_known_r && answer_line_r == pass.line);
 
   // REACHABILITY
-  logic ar_issue_r;
-  logic ar_issue_last_r;
+  // Two issues from one source two cycles apart show that its next entry was picked in the
+  // cycle its candidate left.
+  logic [3:0] source_issue;
+  logic [3:0] source_issue_r;
+  logic [3:0] source_issue_last_r;
+
+  always_comb begin
+    source_issue = '0;
+    source_issue[u_dut.cand_source_r] = pass_valid;
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      ar_issue_r      <= 1'b0;
-      ar_issue_last_r <= 1'b0;
+      source_issue_r      <= '0;
+      source_issue_last_r <= '0;
     end else begin
-      ar_issue_r      <= pass_valid && u_dut.cand_source_r == 2'd0;
-      ar_issue_last_r <= ar_issue_r;
+      source_issue_r      <= source_issue;
+      source_issue_last_r <= source_issue_r;
     end
   end
 
@@ -329,11 +381,30 @@ module cml_req_issue_formal
     i_rst_n && pass_valid && u_dut.cand_source_r == 2'd0 && u_dut.cand_load
       && u_dut.pick_source == 2'd0);
   c_ar_back_to_back :
+  cover property (@(posedge i_clk) i_rst_n && source_issue_last_r[0] && source_issue[0]);
+  c_wait_next_picked :
   cover property (@(posedge i_clk)
-    i_rst_n && ar_issue_last_r && pass_valid && u_dut.cand_source_r == 2'd0);
+    i_rst_n && u_dut.wait_remove && u_dut.cand_load && u_dut.pick_source == 2'd1
+      && u_dut.wait_next_idx > u_dut.cand_wait_idx_r);
+  c_wait_older_picked :
+  cover property (@(posedge i_clk)
+    i_rst_n && u_dut.wait_remove && u_dut.cand_load && u_dut.pick_source == 2'd1
+      && u_dut.wait_next_idx < u_dut.cand_wait_idx_r);
+  c_wait_back_to_back :
+  cover property (@(posedge i_clk) i_rst_n && source_issue_last_r[1] && source_issue[1]);
+  c_aw_next_picked :
+  cover property (@(posedge i_clk)
+    i_rst_n && aw_pop && u_dut.cand_load && u_dut.pick_source == 2'd2);
+  c_aw_back_to_back :
+  cover property (@(posedge i_clk) i_rst_n && source_issue_last_r[2] && source_issue[2]);
+  c_maint_next_picked :
+  cover property (@(posedge i_clk)
+    i_rst_n && maint_pop && u_dut.cand_load && u_dut.pick_source == 2'd3);
+  c_maint_back_to_back :
+  cover property (@(posedge i_clk) i_rst_n && source_issue_last_r[3] && source_issue[3]);
   c_write_issue :
   cover property (@(posedge i_clk) i_rst_n && aw_pop);
   c_maint_issue :
-  cover property (@(posedge i_clk) i_rst_n && maint_accept);
+  cover property (@(posedge i_clk) i_rst_n && maint_pop);
 
 endmodule
