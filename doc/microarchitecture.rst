@@ -179,12 +179,22 @@ with its 32 trackers. We keep that compare off the path between the two units: t
 leaves the candidate register, and ``cml_mshr`` registers its answer. The answer in a cycle
 is therefore the one for the line of the previous cycle, and a candidate is checked only
 after a full cycle in the register. The candidate register is loaded whenever it is empty or
-its candidate leaves, in either cycle parity, so back-to-back reads from the AR queue still
-issue every two cycles. The AR queue keeps its head in a register in front of a FIFO, so the pick can take the
-entry behind the head in the cycle the head issues. The AW, wait buffer and maintenance
-sources do not show their next entry, so a source whose candidate issues sits out that pick,
-and a stream of writes, or of reads from the wait buffer, with no other source behind it
-issues one pass every four cycles.
+its candidate leaves, in either cycle parity. A candidate loaded in the cycle its predecessor
+issues is checked two cycles later, so every source shows the entry behind its candidate, and
+the pick takes that entry in the cycle the candidate issues:
+
+- The AR and AW queues each keep their head in a register in front of a FIFO, and the write
+  data buffer keeps its oldest burst the same way. The write behind the AW head takes the
+  burst behind the oldest, because AW and W bursts pair in order.
+- The ID wait buffer offers its oldest ready entry other than the candidate. The buffer
+  closes up behind the issuing entry, so an entry above it is loaded with its index minus
+  one. Entries of one ID share a pending bit, so this entry is the candidate's next of its ID
+  or an older entry of another ID.
+- ``cml_req_in`` takes each maintenance step into a one-entry register, and the sequencer's
+  next offer stands behind it. An offer into an empty register is shown to the pick in the
+  same cycle, so a step waits no longer than it would without the register.
+
+A single source therefore issues every two cycles, as reads and writes interleaved do.
 An AR head that is the candidate is not diverted to the ID wait buffer before its check cycle.
 
 The answer must count the trackers exactly as the state of the check cycle holds them. These
@@ -540,8 +550,9 @@ and way. A DIRTY line is sent to the WBQ with ``OP_VICTIM`` and left CLEAN, or I
 clean and invalidate. A set/way operation is one step. A clean-all is a walk over every set and
 way.
 
-The sequencer is ``cml_csr_maint``. It offers one step at a time and holds the offer until the
-pipeline accepts it.
+The sequencer is ``cml_csr_maint``. It offers one step at a time and holds the offer until
+``cml_req_in`` accepts it into its step register. A step in that register always issues,
+in order, so the sequencer counts it as accepted.
 
 - Accepted steps wait in a four-entry step queue in issue order. Results come back in pass
   order, so the queue head tells which set and way a result belongs to.
@@ -665,7 +676,8 @@ Issue (``cml_req_in`` and ``cml_tag_pipe``)
      - B at W for every write, OKAY or SLVERR, in pass order.
    * - ``maint_valid``, ``maint``, ``maint_accept``
      - csr, req_in
-     - Maintenance step request, accepted in the cycle its pass issues.
+     - Maintenance step request, accepted into the step register of ``cml_req_in``. The
+       step's pass issues in that cycle or later.
 
 Lookup, allocation and attach (``cml_tag_pipe``, ``cml_mshr``, ``cml_wbq``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
