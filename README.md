@@ -146,9 +146,11 @@ placement, at the slow corner, with no wire load.
 |---|---|---|---|
 | first read-hit beat after the AR handshake, idle | at most 14 cycles | 11 cycles (both builds) | `make test` (`rd_hit_latency`) |
 | R-channel busy, all-hit random reads of whole lines (two beats), no backpressure | at least 90% | 99.5% | `make test` (`rd_hit_stream_busy`) |
-| distinct banks holding writes when a controller queue starts a drain, search on against off, 16 requesters, write-heavy, footprint four times the slice, die-model peers at 624 write-backs per peer every 10,000 cycles | at least 20% more | 39.17 against 29.92, +30.9% (the top-level `search_bank_spread`, with the top-level testbench's own hint generators: 36.29 against 29.67, +22.3%) | `make test` (`bank_spread`) |
+| write hits of whole lines, AW and W never idle, cycles per write over AW handshakes 20 to 380 | the pass rate for full lines (test limit 2.10 cycles), two thirds of it for partial strobes (3 cycles) | 2.03 cycles full-line, 2.52 cycles partial (seed 1) | `make test` (`write_hit_stream_rate`) |
+| reads of one ARID served from the ID wait buffer after its miss returns, spacing of the first R beats of the 5th to 37th hits, memory latency 150 cycles | one read per two cycles, the pass rate (test limit 2.15 cycles) | 2.00 cycles | `make test` (`wait_buffer_read_rate`) |
+| distinct banks holding writes when a controller queue starts a drain, search on against off, 16 requesters, write-heavy, footprint four times the slice, die-model peers at 624 write-backs per peer every 10,000 cycles | at least 20% more | 39.16 against 29.94, +30.8% (the top-level `search_bank_spread`, with the top-level testbench's own hint generators: 36.32 against 29.77, +22.0%, and +21.1% to +21.6% on seeds 2 to 4) | `make test` (`bank_spread`) |
 | same, 2 MiB build | at least 20% more | 39.19 against 29.93, +30.9% (a controller queue was full for 1 and 3 cycles on two channels in the half with the search off), measured before the tracker check, the data array's buffer read and the write-back buffer lookup were changed for timing, not run since | `make bank_full` |
-| hit rate, search on against off (reads and partial writes) | within 1 point | 25.10% against 24.86% (256 KiB), 25.06% against 24.98% (2 MiB, before the timing changes) | `make test`, `make bank_full` |
+| hit rate, search on against off (reads and partial writes) | within 1 point | 25.09% against 24.88% (256 KiB), 25.06% against 24.98% (2 MiB, before the timing changes) | `make test`, `make bank_full` |
 | tracker, hash and search logic, share of standard-cell area excluding macros, 2 MiB build | at most 4% | 4.87%, missed (1,003.7 of 20,611.9 um2: `cml_blp` 239.1 and its sweep 26.8, `cml_repl_search` 234.6, four lane hashes 49.7 each, set hash 22.7, the CTRL, SWEEP and hash-mask registers in `cml_csr_bank` 239.0, the lane selection and pass length in `cml_tag_lanes` 42.9) | `make synth` |
 | worst setup slack at 400 MHz, 2 MiB build | at least 0 | +584.3 ps, no failing path | `make synth` |
 | layout of the 256 KiB build, unit by unit, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack | see the layout table | `make pnr` |
@@ -160,8 +162,8 @@ placement, at the slow corner, with no wire load.
 | victims checked against the reference model | every victim | 487 to 7,039 per random top-level run, 139,153 in `bank_spread` with 97,724 hint banks and write-backs, and 1,112,519 in the 2 MiB `bank_spread` with 781,954 hint banks and write-backs | `make test`, `make bank_full` |
 | fill bandwidth, read misses with distinct IDs, memory latency 52 cycles (130 ns), the two beats of each fill returned back to back | slave R busy in at least 90% of the steady window (28.8 bytes a cycle of the channel's 32), the specification's sizing of the 32 trackers for 12.8 GB/s | 100.0% busy, 32.00 bytes a cycle (12.80 GB/s), no cycle without a free tracker (24.26 bytes a cycle and 144 such cycles before the early return) | `make test` (`miss_stream_bandwidth_ids`) |
 | idle read miss, AR handshake to the first R beat and to RLAST, memory latency 52 cycles | none stated | 66 and 67 cycles (170 ns to RLAST); 68 and 69 cycles (175 ns) before the early return | `make test` (`miss_stream_bandwidth_ids`) |
-| fill bandwidth, read misses with random IDs, memory latency 52 cycles | no limit | 27.88 bytes a cycle (11.15 GB/s); 23.31 before the early return | `make test` (`miss_stream_bandwidth`) |
-| write-back throughput, eviction-heavy traffic | none stated | 5.6 GB/s (14.01 bytes a cycle) | `make test` (`eviction_heavy`) |
+| fill bandwidth, read misses with random IDs, memory latency 52 cycles | no limit | 27.85 bytes a cycle (11.14 GB/s); 23.31 before the early return | `make test` (`miss_stream_bandwidth`) |
+| write-back throughput, eviction-heavy traffic | none stated | 5.65 GB/s (14.12 bytes a cycle) | `make test` (`eviction_heavy`) |
 | CI, `bash .ci/run` on a clean clone with an empty HOME, 8 cores, both blocks | at most 30 minutes | 34 min 2 s, exit 0, 267 passed, no known-issue test left, the longest build 671 s; coverage 593 s (slice only), mutants 453 s (62 killed, 4 waived, both blocks), formal 88 s (20 proved). The machine was shared with a layout in detailed route and a `make mc_synth` run, so this is not the figure of an 8-core machine of its own, and the 30-minute aim is not shown met | `.ci/run` |
 
 The bank figure depends on how the fifteen peer slices write, which the specification does
@@ -571,11 +573,12 @@ None of the rows is a hang.
 | peer model of the bank figure | The rate rule of the target runs (624) was applied on the 256 KiB build and seed 1 only. One-off runs on seeds 2 to 4 had no full queue, but in `make bank_full` on the 2 MiB build a controller queue was full for 1 and 3 cycles on two channels in the half with the search off, so the rate is just above the rule there. Each peer draws its dirty candidates afresh for every write-back, with RRPVs drawn independently (one candidate at the top RRPV in about 48% of draws, against 39% in the slice), and keeps the same write rate with the search on and off while the slice writes back 18% more with it on. The mix constants were measured on the 256 KiB build before the early return (mean 3.85 candidates, 3.84 after it) and are used on both builds. The specification does not say how a slice treats more than two peer hints in a cycle, and the testbench queues them. |
 | fill beats share one input buffer | A fill beat that waits for its victim op, or for a place for an early burst while a committed burst still holds one, holds RREADY low for every ID. Both waits are bounded, because victim ops never wait for fills and a committed burst waits only for the slave's RREADY. |
 | error counts with more than four reads outstanding | A read that allocates a tracker is replayed from the array when all four places for early bursts hold uncommitted bursts, and its poisoned or uncorrectable beats then add one `ERR_DATA_UE` each that a read served from its fill does not log. Counts of one injected error are exact only with at most four reads outstanding, as the interface specification states. `fwd_errors_deep` checks the range. |
-| read-modify-write | A partial write hit holds later ops of its set and way until its write is done, so a stream of partial-write hits runs at two thirds of the pass rate. |
-| write stream issue rate | Since the tracker check answer is registered, a source whose candidate issues sits out the next pick, because only the AR queue shows the entry behind its head. A stream of writes with no reads behind it therefore enters the tag pipeline at one pass every four cycles instead of two, and a run of reads from the ID wait buffer alone does the same. A probe outside the test list (400 full-line write hits, no AW or W gaps) measured 4.00 cycles a pass against 2.00 on the RTL before the change. No figure of the specification covers write throughput, and every figure that `make test` measures still meets its target. Giving the AW queue and the wait buffer their next entry, as the AR queue has, is the fix, and it changes `cml_req_in`. |
+| read-modify-write | A partial write hit holds later ops of its set and way until its write is done, so a stream of partial-write hits runs below the pass rate, at no less than two thirds of it (2.52 cycles a write in `write_hit_stream_rate`). |
 | tag error reporting | One tag error event is logged per pass, so a row with two bad entries is under-counted. |
 | poisoned word with a further bit error | Decodes as correctable and is miscorrected, the usual limit of SECDED. |
 | line coverage | Verilator counts statement blocks, so continuous assignments are not measured by `make coverage`. |
+| write data buffer in the proofs | The assertions of `cml_req_wdb` are written with `\|->` and `\|=>`, which the formal front end (`read_slang`) does not read. `make formal` therefore black-boxes the buffer in the front end's proof and constrains its outputs by assumptions on the oldest burst and the one behind it, so the buffer's own assertions, those of its burst-order head register among them, are checked in simulation only. A rewrite of them in the form the other units use was tried on a copy and proved with the real buffer in the harness; it is not applied, because it changes a file of the `cml_req_in` layout. |
+| search gain with the top-level hint generators | `search_bank_spread` meets its 20% by a thin margin: +22.0% on seed 1 and +21.1% to +21.6% on seeds 2 to 4 of the present RTL, +20.7% to +22.3% on seeds 1 to 4 of the RTL before the issue stage's next-entry picks. The figure of record, `bank_spread` with the die-model peers, has about ten points of margin. |
 | netlist test payloads | `make netlist` checks response and address fields (`o_s_bresp`, `o_s_rresp`, `o_s_rlast`, the IDs, `o_hint_bank`, the master address and data) only while their valid is high. They are unknown until first use after reset, which AXI allows. |
 | memory controller: layout | `make pnr` lays out the controller unit by unit (the layout section) and does not pass. Only `cml_mc_clear_merge` has a passing row. The port budgets do not fit the period on the RTL they were generated from (every unit's delay would have to shrink to 0.69 of its synthesized value on the path through the write queue's pick and the scheduler), and they have not been generated again since the write queue was retimed. The write queue (135,883 cells) is far past the 40,000 cells at which the specification allows a reduced size, and the RTL has no reduced-size define. The scheduler, the DFI unit and the read queue are just past the limit and would be laid out whole. `cml_mc_scrub`, `cml_mc_csr` and `cml_mc_host` were taken through placement only (+429.5, +142.9 and -31.9 ps after placement), and the write queue, the read queue, the scheduler and the DFI unit were not started. No assembly is built for the controller, so the paths between its units are checked by the budgets only. |
 | memory controller: X in an RTL-level netlist | While the controller's gate-level test was written, it ran on a netlist that Yosys wrote from the RTL without synthesis (read_slang, proc, flatten) in Icarus. There, the read queue's push-hit flags went unknown at the edge that took the first read, and then its pick and the scheduler's command, and the test stopped at its watchdog. The synthesized netlist of `make mc_synth` runs the same test with every control output known. The cause was not traced. |
