@@ -329,20 +329,21 @@ route, on a machine shared with simulations and a controller synthesis.
 | `cml_blp` | signed off | 2,120 | +461.4 | +59.0 | +542.8 | +27.9 | 0 | 0 | passes, 16.1 minutes |
 | `cml_mshr` | signed off | 35,482 | +47.9 | +56.4 | +206.9 | +31.8 | 0 | 0 | passes, 154.4 minutes, 11.6 GB |
 | `cml_data` | global route, then stopped at the end of the session | | -307.9 after global route | | | | | | fails: `i_fill` to `o_fill_ready`, 1,334 hold buffers after clock tree synthesis |
-| `cml_req_in` | global route, then stopped at the end of the session | | -22.8 after global route | | | | | | fails: `i_wdb_rd_idx` to `o_wdb_rd_data` |
+| `cml_req_in` | signed off | 36,471 | -25.0 | +57.1 | +214.4 | +34.6 | 0 | 0 | fails: `i_wdb_rd_idx` to `o_wdb_rd_data`, 65.7 minutes, 12.0 GB |
 
 The hold slack of 0.0 ps in `cml_tag_pipe` is a feed-through with no cell on it
 (`i_mshr_alloc_idx` to `o_op`), whose 20 ps minimum input delay exactly meets the 20 ps that
 the output's minimum delay asks, so it is met and not negative. The figures after global
 route are the flow's own report with global-route parasitics, not part of the `make pnr`
-report, and the rows of the units stopped there hold no slack.
+report, and the row of the unit stopped there holds no slack.
 
 `cml_data` now misses on `o_fill_ready`: `i_fill` arrives at 1,245 ps, the ready must leave by
 1,708 ps, and the path between runs through the early-return place compare and the ready
 logic, with about 200 ps of wire buffers from the input pins. It had 60.0 ps of slack as
 synthesized alone and -1.7 ps after global route in an earlier layout of the RTL before the
-buffer-read register. `cml_req_in` misses on the write data buffer read, a 16-way mux of
-256 bits from `i_wdb_rd_idx` with 92.5 ps as synthesized alone. Both need a register on the
+buffer-read register. `cml_req_in` misses at sign-off on the write data buffer read, a mux
+of 256 bits from `i_wdb_rd_idx` that crosses the unit between its input and output budgets
+(-40.1 ps after global route, 92.5 ps of slack as synthesized alone). Both need a register on the
 path in the RTL (the port-budget row of the known issues). The assembly has not run, because
 these units have no passing row.
 
@@ -524,7 +525,7 @@ MC11 to MC24 of the design review) were fixed in the RTL or the specification.
 
 This is not release 1.0, because the specification asks a release to pass `make pnr`, and it
 does not. Of the slice's units, `cml_tag_pipe`, `cml_mshr`, `cml_wbq`, `cml_csr` and `cml_blp`
-pass with their present files, `cml_req_in` and `cml_data` miss after global route, and the
+pass with their present files, `cml_req_in` misses at sign-off and `cml_data` after global route, and the
 assembly has not run (see the layout section). Of the memory
 controller's units only `cml_mc_clear_merge` passes. `make synth` fails on the area share of
 the tracker, hash and search (4.87% against 4%).
@@ -553,7 +554,7 @@ None of the rows is a hang.
 |---|---|
 | area share | Missed at 4.87% in `make synth` on the final RTL (1,003.7 of 20,611.9 um2), 179.2 um2 above the 4% target. The count covers every module that serves only the tracker, the hash and the search: `cml_blp` with its sweep, `cml_repl_search` with its hashes, the CTRL, SWEEP and hash-mask registers with their write and read-back (`cml_csr_bank`, 239.0 um2 in this run) and the lane selection with the pass length (`cml_tag_lanes`, 42.9 um2). Outside the count are the victim move in `cml_repl` and one bit of the pass step counter. Its 619 flops (225.6 um2) are all fixed by the specification: 256 tracker bits, a 1-bit CTRL, a 16-bit SWEEP and eight 34-bit hash masks, none of them reserved. Trials, each module synthesized alone with the flow's settings: a bank hash over pairs of address bits with shared XORs (net +2 um2), the reset folded into each register's enable in `cml_csr_bank` (+13 um2), and each row of the tracker lookup in a module of its own (-27 um2 for the four lanes). The last was not applied, because it changes `cml_tag_pipe`, whose layout passed in this run, and would not reach 4% alone. The rest of the gap needs a smaller tracker, search or hash, which is an architecture change. Runs of unchanged RTL have differed by up to 30 um2 in one module (`cml_csr_bank` gave 218.2 um2 before and 239.0 now with the same RTL), and the data array's new port register adds 576 flops to the total. |
 | bank figure with random peers | With die-model peers, the target case, the gain is +29.8% to +31.2% at every rate of `make bank_rates` and above +20% at every rate its search tried (+29.8% at 999). With random peers, one slice with the search among fifteen without it, the +20% target is met at 40 write-backs per peer (+21.2%) and missed from some rate between 40 and 100 upward: +14.9% at 100, +10.1% at 200 and +4.1% at 676 in `make bank_rates`, and +6.95% at 333 and +2.41% at 999 in its search. The gain then comes from the slice's own share of each queue, which shrinks as the peers write more. |
-| layout | `make pnr` does not pass. `cml_tag_pipe`, `cml_mshr`, `cml_wbq`, `cml_csr` and `cml_blp` pass with their present files (rows and abstracts committed). `cml_data` misses by -307.9 ps after global route on `i_fill` to `o_fill_ready`, and `cml_req_in` by -22.8 ps on `i_wdb_rd_idx` to `o_wdb_rd_data`; both were stopped there at the end of the session and their rows say so. For the tracker check, the write-back buffer lookup and the data array's buffer read, this was the first layout after their fixes in the RTL; the two remaining misses need registers of their own. The assembly has never run. The controller's layout is its own row below. |
+| layout | `make pnr` does not pass. `cml_tag_pipe`, `cml_mshr`, `cml_wbq`, `cml_csr` and `cml_blp` pass with their present files (rows and abstracts committed). `cml_data` misses by -307.9 ps after global route on `i_fill` to `o_fill_ready`, stopped there at the end of a session, as its row says. `cml_req_in` was laid out to sign-off on its present RTL, with the next-entry picks of the issue stage: every net routed, no DRC violation, hold met, and -25.0 ps of setup slack at WC on `i_wdb_rd_idx` to `o_wdb_rd_data`, a path that the issue stage change does not touch (-22.8 ps after global route on the RTL before it). No ECO or metal-change script was used for any layout, so none is kept. For the tracker check, the write-back buffer lookup and the data array's buffer read, this was the first layout after their fixes in the RTL; the two remaining misses need registers of their own. The assembly has never run. The controller's layout is its own row below. |
 | port budgets between units | The budgets come from the units as synthesized and timed alone with no wires. Each unit's share of a path gets 50 ps and is then multiplied by 1.14, the largest factor with which every path between units fits the period with 150 ps per wire (`make pnr_budgets`). They were generated before the tracker check answer, the data array's buffer read and the write-back buffer lookup were registered or shortened, and not generated again, so they hold the old split of each path. Against them, as synthesized alone, the thinnest paths left are `o_fill_ready` of `cml_data` (60.0 ps), `o_op_valid` (72.0 ps) and `o_resv_mask` (79.1 ps, the T1 lookup from `cml_tag_pipe`) of `cml_mshr`, `o_wdb_rd_data` of `cml_req_in` (92.5 ps) and `o_cam_hit` of `cml_wbq` (170.0 ps), where layout has lost 90 to 200 ps before. If they miss after layout, a register on them in the RTL is the fix, not a wider budget. The minimum delays are not derived, so 20 ps stands for every neighbour, while a RAM tile needs 50 ps of hold at its data pins. In `cml_wbq` most hold violations after clock tree synthesis run from an input port into a tile data pin, and repair inserts hundreds of buffers there. A register on those ports would cost 294 flops and a cycle on landing and forwarding and still need hold buffers, so it was not added. |
 | reference pin on outputs | OpenSTA takes the reference pin's late arrival on setup paths and its early arrival on hold paths. For an output that is the optimistic side of the capture edge, by the spread between the pin's early and late arrival within one corner (12.0 ps at WC and 6.9 ps at BC after clock tree synthesis in `cml_csr`). The 20 ps hold margin of the repair covers it for hold, and for setup it is not modelled. |
 | layout results record | The hash in `syn/pnr_results.tsv` covers a unit's RTL, `syn/config.mk`, the SDC, the Tcl helpers, the sign-off script and the unit's own files in `syn/units`, but not the flow scripts, the tools or the PDK, so a row stays current across a tool update. A change to a shared file makes every row stale. The RTL files are found by the `cml_` names that each file uses, so a name in a string also counts, which can only make a row stale too early. The hold-buffer count that `syn/post_cts.tcl` and the sign-off print counts instances named `hold*` and comes out below the resizer's own count (245 against 2,808 in `cml_data` in an earlier run), so the resizer's log is the figure to read. The count is not corrected. |
