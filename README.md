@@ -156,15 +156,15 @@ placement, at the slow corner, with no wire load.
 | layout of the 256 KiB build, unit by unit, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack | see the layout table | `make pnr` |
 | synthesized 256 KiB netlist in Icarus from X | passes, control outputs known after reset | passes. An earlier run checked 1,183 cycles, 122 R beats and 26 B responses, 29 fills and 15 write-backs, with every valid and ready output, `o_hint_valid`, `o_irq` and `o_pready` known from the first reset edge. The last run passed on the RTL before the data array's buffer read register and the write-back buffer lookup change, not on the final RTL | `make netlist` |
 | synthesized netlist of the memory controller in Icarus from X | passes, control outputs known after reset | passes: 1,901 cycles, 64 and 63 R beats and 15 and 16 B responses checked on the two ports, 30 bank clears, every control output known in every cycle from the first reset edge; on the netlist of `make mc_synth` for the RTL before the write queue's retiming | `make netlist` |
-| formal proofs | proved, or bounded with the depth stated | 20 of 20 tasks pass: every property proved unbounded except those of `cml_req_in`, bounded at depth 12; 88 s on 8 jobs in the CI run below | `make formal` |
-| line and branch coverage of the RTL, cover points of the test plan | at least 90%, every point | 100% of lines and branches with the written exclusions, 36 of 36 cover points (593 s in the CI run below) | `make coverage` |
-| mutants | every row killed, at most two waived per block | 66 rows: 62 killed, 0 survived, 4 waived (M08 and M37 of the slice, M40 and M59 of the controller); 453 s in the CI run below | `make mutants` |
+| formal proofs | proved, or bounded with the depth stated | 20 of 20 tasks pass: every property proved unbounded except those of `cml_req_in`, bounded at depth 12; 46 s on 8 jobs in the CI run below | `make formal` |
+| line and branch coverage of the RTL, cover points of the test plan | at least 90%, every point | 100% of lines and branches with the written exclusions, 36 of 36 cover points (310 s in the CI run below) | `make coverage` |
+| mutants | every row killed, at most two waived per block | 66 rows: 62 killed, 0 survived, 4 waived (M08 and M37 of the slice, M40 and M59 of the controller); 266 s in the CI run below | `make mutants` |
 | victims checked against the reference model | every victim | 487 to 7,039 per random top-level run, 139,153 in `bank_spread` with 97,724 hint banks and write-backs, and 1,112,519 in the 2 MiB `bank_spread` with 781,954 hint banks and write-backs | `make test`, `make bank_full` |
 | fill bandwidth, read misses with distinct IDs, memory latency 52 cycles (130 ns), the two beats of each fill returned back to back | slave R busy in at least 90% of the steady window (28.8 bytes a cycle of the channel's 32), the specification's sizing of the 32 trackers for 12.8 GB/s | 100.0% busy, 32.00 bytes a cycle (12.80 GB/s), no cycle without a free tracker (24.26 bytes a cycle and 144 such cycles before the early return) | `make test` (`miss_stream_bandwidth_ids`) |
 | idle read miss, AR handshake to the first R beat and to RLAST, memory latency 52 cycles | none stated | 66 and 67 cycles (170 ns to RLAST); 68 and 69 cycles (175 ns) before the early return | `make test` (`miss_stream_bandwidth_ids`) |
 | fill bandwidth, read misses with random IDs, memory latency 52 cycles | no limit | 27.85 bytes a cycle (11.14 GB/s); 23.31 before the early return | `make test` (`miss_stream_bandwidth`) |
 | write-back throughput, eviction-heavy traffic | none stated | 5.65 GB/s (14.12 bytes a cycle) | `make test` (`eviction_heavy`) |
-| CI, `bash .ci/run` on a clean clone with an empty HOME, 8 cores, both blocks | at most 30 minutes | 34 min 2 s, exit 0, 267 passed, no known-issue test left, the longest build 671 s; coverage 593 s (slice only), mutants 453 s (62 killed, 4 waived, both blocks), formal 88 s (20 proved). The machine was shared with a layout in detailed route and a `make mc_synth` run, so this is not the figure of an 8-core machine of its own, and the 30-minute aim is not shown met | `.ci/run` |
+| CI, `bash .ci/run` on a clean clone with an empty HOME, 8 cores, both blocks | at most 30 minutes | 19 min 40 s, exit 0, 270 passed, no known-issue test left, the longest build 401 s; coverage 310 s (slice only), mutants 266 s (62 killed, 4 waived, both blocks), formal 46 s (20 proved). The machine ran simulations of two cores beside it and no layout or synthesis. A 2-core machine was not measured | `.ci/run` |
 
 The bank figure depends on how the fifteen peer slices write, which the specification does
 not give. On the die of the specification the sixteen slices are copies of one build, so the
